@@ -1,0 +1,294 @@
+Niihau-FEC design description
+=============================
+
+This document describes how the block is built: the units, the signals that
+pass between them and the rules each unit keeps. What is seen at the ports and
+registers is specified in the Niihau-FEC interface specification, and this
+document does not repeat it.
+
+Units
+-----
+
+.. code-block:: text
+
+   soft bits --> [co] correlator --> aligner --> [ig] ingest (8 slots) --> [dc] decoder (4 slots) --> [ro] reorder --> out
+                   ^                               ^     |                   ^        ^                 ^
+   grants ----> [gs] grant sequencer --------------+     +--> [sc] scheduler  [ct] code table           |
+   APB -------> [rg] registers and statistics <----------------------------------------------------- records
+
+.. list-table::
+   :header-rows: 1
+
+   * - Prefix
+     - Unit
+     - Top module
+     - Job
+   * - ``gs``
+     - Grant sequencer
+     - ``nh_gs``
+     - Burst table and grant queue, acceptance checks, frame and word
+       counters, windows, late grants, abort broadcast
+   * - ``co``
+     - Correlator and aligner
+     - ``nh_co``
+     - 144 Hamming-distance correlators, earliest match, miss and collision
+       detection, barrel aligner
+   * - ``ig``
+     - Ingest
+     - ``nh_ig``
+     - Codeword cut, assembly registers, eight slot memories, free list, load
+       path with puncturing and shortening, overflow detection
+   * - ``dc``
+     - Decoder array
+     - ``nh_dc``
+     - Column slices and check-node groups, four interleaved slots, message
+       memory, early stop, load and unload
+   * - ``ct``
+     - Code table and shifter network
+     - ``nh_ct``
+     - Two code slots, APB load with checks, row fetch, the cyclic rotator
+       ``nh_ct_rot``
+   * - ``sc``
+     - Iteration scheduler
+     - ``nh_sc``
+     - Admission, floor, cap, pool, deficit round robin, marks
+   * - ``ro``
+     - Reorder and delivery
+     - ``nh_ro``
+     - Descriptor pool, page memory, in-order delivery per burst, aborted
+       records, output stream
+   * - ``rg``
+     - Registers and statistics
+     - ``nh_rg``
+     - APB slave, profiles, scheduler registers, counters, histogram,
+       interrupt
+
+Conventions
+-----------
+
+Every module includes ``nh_defs.vh`` after its ``ZMAX`` parameter and takes its
+widths and field positions from there. Signals between units are named
+``<source>_<destination>_<name>``, or ``<source>_<name>`` when several units
+listen. Pipeline stages carry the suffix ``_s1``, ``_s2`` and so on, and other
+registers ``_q``. Every unit sees the synchronized reset, and all control
+state is reset. Data registers and RAM contents are not.
+
+Memories go through ``nh_ram_sp`` (one port) and ``nh_ram_1r1w`` (one read and
+one write port). Both have one cycle of read latency. Arrays over 4,096 bits map
+to the ASAP7 fakeram macros (``fakeram7_64x256``, ``fakeram7_256x256``,
+``fakeregfile_32x46``), whose simulation models are in ``rtl/macros``.
+
+Burst tags
+----------
+
+A burst's tag is the index of its burst table entry (7 bits). It is given at
+acceptance and stays valid until the burst's last record has left the output,
+when reorder releases it. Every item that belongs to a burst carries the tag:
+the correlator's payload words, ingest slots, the codeword descriptor, decoder
+slots, message memory entries and reorder descriptors.
+
+The sequencer keeps ``gs_tag_aborted``, one bit per tag, set when the burst is
+aborted and cleared when its entry is released. Every unit that holds an item
+checks this vector each cycle and drops the item. The one exception is a
+codeword that the scheduler admits in the cycle the bit is set. It goes on to
+the decoder, which ends it as aborted, so every admission still produces one
+decoder completion.
+
+Line side
+---------
+
+The top registers the soft bits once (``in_*_s1``). The sequencer counts words
+and frames from ``in_valid_s1`` and ``in_frame_start_s1`` and presents the
+window control of word ``w`` one cycle later, registered, on ``gs_co_*``. The
+correlator registers the LLRs once so that both meet in the same cycle.
+
+.. list-table:: Sequencer to correlator, one cycle after the word's ``in_valid_s1``
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``gs_co_valid``
+     - The word is valid
+   * - ``gs_co_open``
+     - The word is the start word of the grant at the head of the queue, and
+       opens its window. The fields below are valid with it.
+   * - ``gs_co_search``
+     - The word lies in the open window (the open word included)
+   * - ``gs_co_tag``
+     - Tag of the window's burst
+   * - ``gs_co_delim``, ``gs_co_delim_len``, ``gs_co_max_err``
+     - Snapshot of the delimiter, its length and threshold
+   * - ``gs_co_words``
+     - Payload length in words
+   * - ``gs_co_ctx``
+     - Burst context for ingest (``CTX_*`` fields): ``N``, ``K``, ``p``, ``s``,
+       ``s'`` of the last codeword (equal to ``s`` when there is none), the
+       codeword count, ONU, burst number and code slot
+
+The correlator reports the aborts it finds on ``co_gs_evt_*``, at most one per
+cycle: a miss when a searching burst sees a valid word with ``gs_co_search``
+low or sees the next ``gs_co_open``, and a collision when ``gs_co_open`` arrives
+on a word that holds or comes before the current burst's last payload bit. The
+sequencer turns them into aborts.
+
+.. list-table:: Aligned payload to ingest
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``co_ig_valid``, ``co_ig_llr``
+     - One payload word of 144 LLRs, payload bit ``144j`` on lane 0
+   * - ``co_ig_tag``
+     - The burst
+   * - ``co_ig_first``
+     - First payload word of the burst, ``co_ig_ctx`` valid with it
+   * - ``co_ig_last``
+     - Last payload word of a burst that was not aborted
+
+Payload words of a burst arrive in order, with gaps where the line has
+invalid cycles. The first word of the next burst can follow the last word of
+the previous one in the next cycle. A burst that is aborted stops sending and
+never sends ``co_ig_last``.
+
+Abort broadcast
+---------------
+
+``gs_abort_valid`` pulses for one cycle with ``gs_abort_tag``,
+``gs_abort_cause`` and ``gs_abort_onu``. The bit of the tag in
+``gs_tag_aborted`` is set from the following cycle. The sequencer issues at most
+one abort per cycle and queues simultaneous ones (an overflow and a collision
+can meet). Causes: miss and collision from the correlator, overflow from
+``ig_gs_overflow_*``, late from the sequencer's own head check.
+
+Ingest, scheduler and decoder
+-----------------------------
+
+Ingest presents the oldest complete codeword that has not been admitted on
+``ig_sc_head_*`` with its slot and its codeword descriptor (``CWD_*`` fields:
+tag, index, ONU, burst number, code slot, last flag, ``p``, the effective
+shortening, ``K`` and ``N``). ``ig_sc_level`` counts slots that are not free.
+
+The scheduler admits the head when its tag is not aborted, a decoder slot is
+free (``dc_sc_slot_free``), reorder has a descriptor (``ro_sc_desc_avail``)
+and at least ``ceil((K - s) / PAGE_BITS)`` free pages. In one cycle it pulses
+``sc_ig_admit``, ``sc_dc_load_valid`` (decoder slot, ingest slot, descriptor,
+``ro_sc_next_desc``) and ``sc_ro_alloc_valid`` (descriptor fields and page
+count). Ingest and reorder update their outputs at the end of that cycle, so
+the scheduler admits at most once every two cycles. An admitted ingest slot is
+freed only by ``dc_ig_release``, never by an abort.
+
+The decoder reads ingest with ``dc_ig_rd_*`` (slot and RAM word) and receives
+``ig_dc_rd_data`` ``IG_RD_LAT`` (2) cycles later, with punctured positions at 0
+and shortened ones at +7. Positions at or above ``N`` are unspecified. After
+the last word it pulses ``dc_ig_release`` for the slot.
+
+At the end of each iteration the decoder pulses ``dc_sc_bnd_valid`` with the
+slot, the number of completed iterations and whether the iteration was clean.
+Exactly one cycle later the scheduler answers ``sc_dc_dec_valid`` for the same
+slot with ``sc_dc_dec_stop``. Stop is 1 for a clean iteration. The decoder
+issues the slot's next row speculatively and cancels its write back on a stop,
+so the decoded bits are those after the boundary. The decoder ends a slot whose
+tag is aborted on its own without asking.
+
+The decoder fetches the row of the slot whose turn it is with ``dc_ct_rd_*``
+and receives ``ct_dc_row_en`` and ``ct_dc_row_shift`` ``CT_RD_LAT`` (1) cycle
+later. The geometry of a code slot (``ct_slot_*``) cannot change while a burst
+uses it.
+
+Decoder to reorder
+------------------
+
+After a codeword stops, the decoder unloads its information bits as pages of
+``PAGE_BITS = 4 * ZMAX`` bits, page ``u`` holding bits ``u * PAGE_BITS`` on,
+with ``dc_ro_wr_*`` (descriptor, page index, data; bits past ``K - s`` are 0).
+Reorder accepts a page write in every cycle. Then ``dc_ro_done_*`` gives the
+descriptor, the iteration count, the failed flag and the corrected-bit count. An
+aborted codeword writes no more pages and completes with ``dc_ro_done_aborted``.
+Every load produces exactly one completion.
+
+Reorder reads the burst table for aborted records with ``ro_gs_rd_tag`` and
+gets ``gs_ro_rd_*`` one cycle later. When the last record of a burst has left
+it pulses ``ro_gs_release_*``, and the sequencer frees the entry, clears the
+tag's aborted bit and returns the code slot use (``gs_ct_release_*``). For an
+aborted burst, reorder emits the aborted records once no ingest slot
+(``ig_slot_busy``, ``ig_slot_tags``) and no descriptor of the tag waits for the
+decoder. Each record that leaves is copied to ``ro_rg_rec`` for the statistics.
+
+Registers and code table
+------------------------
+
+The registers unit holds the active profiles and presents them flattened on
+``rg_prof_active`` (``PRF_*`` fields, profile ``n`` at ``n * PRF_W``). A write
+of ``FRAME_NEXT`` pulses ``rg_frame_load`` with the value on
+``rg_frame_next``. APB accesses to 0x400 to 0x5FF go to the code table as a
+one-cycle ``rg_ct_req`` with ``rg_ct_write``, ``rg_ct_addr`` (byte address less
+0x400) and ``rg_ct_wdata``. The code table answers with a one-cycle
+``ct_rg_ack`` carrying ``ct_rg_rdata`` and ``ct_rg_err``, and ``pready`` waits
+for it. ``ct_rg_refused`` pulses for each refused command.
+
+The code table counts uses per slot from ``gs_ct_acquire_*`` (acceptance) and
+``gs_ct_release_*`` (last record). An open in the same cycle as an acquire of
+the slot is refused.
+
+Decoder pipeline
+----------------
+
+Slot ``k`` owns every fourth cycle. A row issued in cycle ``t`` goes through
+four stages and writes its posteriors back at the end of cycle ``t + 3``, so
+the same slot's next row at ``t + 4`` reads updated values. The stages are:
+
+1. posterior read, rotate by the difference to the column's current rotation,
+   subtract of the old message, magnitude and sign;
+2. three compare-select levels of the two-minimum tree;
+3. three more levels, and the sign product;
+4. offset, message select, add and write back of the posteriors and the
+   compressed message.
+
+The old message of a row is read from the slot's message bank two cycles before
+its issue into a holding register. In any cycle the message write belongs to
+slot ``(t - 3) mod 4`` and the read to slot ``(t + 2) mod 4``, so the single
+port of each bank sees at most one access. During a codeword's first iteration
+the old message reads as zero under a per-slot flag set at load, because the
+bank still holds the previous codeword's messages.
+
+Each of the 64 column slices holds the posteriors of its column for the four
+slots, rotated by the shift of the last row that touched the column, with a
+per-slot record of that rotation. Check-node groups of eight each take all 64
+columns with the row's enable mask. Messages are stored compressed: the two
+offset magnitudes, the index of the first minimum and the signs of the enabled
+edges in column order, with the burst tag for an assertion.
+
+Iteration scheduler
+-------------------
+
+Every codeword gets ``SC_FLOOR`` iterations unless it converges first or the
+high-water mark stops it. Past the floor, each further iteration is granted at
+the boundary when all of these hold: the pool holds at least one iteration
+(16), the ingest level is below ``SC_SOFT_MARK``, the count is below
+``SC_CAP``, and the codeword's ONU wins the deficit round robin among the ONUs
+of the slots that are asking. A grant takes 16 from the pool. The pool gains
+``SC_POOL_CREDIT`` per admitted codeword and ``16 * (SC_FLOOR - i)`` for a
+codeword that converges at iteration ``i`` below the floor, and saturates at
+``SC_POOL_MAX``. While the ingest level is at or above ``SC_HIGH_MARK``, the
+slot with the most iterations stops at its next boundary, and so on while the
+level stays high. The level used for this rule is the ingest level less the
+decoder slots that are already stopping, draining, unloading or loading,
+because each of them frees an ingest slot within one drain and load. Without
+that correction a second and third clean codeword would be stopped during the
+20 cycles in which the first stop has not yet lowered the level.
+
+The decoder delivers one floor codeword per 101 cycles at the 12-row code and
+``ZMAX=256`` (four slots of 8 iterations of 48 cycles plus about 20 cycles of
+turnaround). Codewords that arrive faster are stopped below the floor by the
+high-water mark, so the line never overflows.
+
+Reorder and delivery
+--------------------
+
+Reorder holds 48 descriptors and 144 pages of ``PAGE_BITS``. A codeword
+reserves a descriptor and its pages at admission and frees them as its last
+beat leaves. Delivery picks the oldest complete descriptor whose predecessor in
+its burst has been delivered, so bursts can overtake each other while the
+codewords of one burst keep their order. The page memory has one port shared by
+unload writes, which always win, and delivery reads, with a prefetch that keeps
+the output at one beat per cycle.

@@ -1,0 +1,730 @@
+Niihau-FEC interface specification
+==================================
+
+Niihau-FEC receives the upstream bursts of one 50G-PON OLT port. The MAC
+announces every burst in advance with a grant, the receiver DSP delivers 144
+soft bits per cycle, and the block returns one status record per granted
+codeword followed by the decoded information bits. This document describes
+everything that can be seen at the ports and registers. A verifier should be
+able to predict every output from it without reading the RTL.
+
+The block is built with one parameter, ``ZMAX``, the largest lifting size. It
+is a power of two from 64 to 256. The product is built at ``ZMAX=256`` and
+simulation mostly uses ``ZMAX=64``.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk`` (360 MHz), for the soft bits, the core, the grant
+port, APB and the output. ``rst_n`` is asynchronous and active low. It is
+synchronized inside the block, so internal reset ends on the second rising edge
+of ``clk`` after ``rst_n`` rises.
+
+Reset clears every piece of state: the burst table, the frame counter and its
+synchronization, every ingest slot, decoder slot, reorder descriptor and page,
+the code slots (both become invalid), the profiles (all disabled), the
+counters, and every register to its default. Bursts in progress are forgotten
+and yield no further records.
+
+While the logic behind a port is in reset, the port accepts no transfer:
+``grant_tready`` and ``out_tvalid`` are low, ``pready`` is low, and soft bits
+are ignored. After reset the grant port stays closed until the frame counter
+has been loaded (see Frame and word counting). APB accepts an access in the
+first cycle after internal reset ends.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``soft_valid``
+     - in
+     - 1
+     - A soft-bit word is present
+   * - ``soft_frame_start``
+     - in
+     - 1
+     - This word is word 0 of a new upstream frame (sampled with ``soft_valid``)
+   * - ``soft_llr``
+     - in
+     - 576
+     - 144 LLRs of 4 bits, lane ``i`` in bits ``4i+3:4i``, lane 0 first in time
+   * - ``grant_tvalid``
+     - in
+     - 1
+     - Grant stream, AXI4-Stream slave
+   * - ``grant_tready``
+     - out
+     - 1
+     -
+   * - ``grant_tdata``
+     - in
+     - 64
+     - One grant per transfer
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 slave
+   * - ``paddr``
+     - in
+     - 16
+     - Byte address, bits 1:0 ignored
+   * - ``pwdata``
+     - in
+     - 32
+     -
+   * - ``pstrb``
+     - in
+     - 4
+     - Ignored: every write writes the whole register
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``prdata``
+     - out
+     - 32
+     -
+   * - ``pready``
+     - out
+     - 1
+     -
+   * - ``pslverr``
+     - out
+     - 1
+     - Unmapped address or refused write
+   * - ``out_tvalid``
+     - out
+     - 1
+     - Output stream, AXI4-Stream master
+   * - ``out_tready``
+     - in
+     - 1
+     -
+   * - ``out_tdata``
+     - out
+     - 128
+     -
+   * - ``out_tkeep``
+     - out
+     - 16
+     - Bytes of ``out_tdata`` that carry record or payload
+   * - ``out_tlast``
+     - out
+     - 1
+     - Last beat of a codeword's packet
+   * - ``out_tuser``
+     - out
+     - 1
+     - Set on the record beat
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+Both streams follow AXI4-Stream rules: a beat moves when valid and ready are
+both high, and a master holds its beat stable until it moves.
+
+Soft bits
+---------
+
+Each LLR is a 4-bit two's complement number from -8 to +7. A positive value
+favours bit 0 and a negative value favours bit 1. The hard decision of an LLR
+is its sign bit, so 0 and positive values decide 0 and negative values decide
+1. The correlator uses only the hard decisions. The block never stalls the
+soft-bit stream. Cycles with ``soft_valid`` low carry nothing and are not
+counted.
+
+We number the bits of the stream globally. Bit ``144*w + i`` is lane ``i`` of
+the ``w``-th valid word. All windows, delimiters and payloads below are defined
+on this numbering, so invalid cycles never matter.
+
+Frame and word counting
+-----------------------
+
+The word number of a valid word is 0 when it is flagged ``soft_frame_start``,
+and otherwise one more than the word number of the previous valid word (16
+bits, wrapping). The frame number (4 bits) advances by one, modulo 16, at every
+``soft_frame_start``.
+
+Firmware aligns the frame number with the MAC by writing ``FRAME_NEXT``. The
+write arms a load, and the next word flagged ``soft_frame_start`` takes that
+frame number instead of the incremented one. ``STATUS.synced`` is set by the
+first such load after reset. Until then ``grant_tready`` stays low. A later
+write of ``FRAME_NEXT`` resynchronizes the counter at the following frame start
+without closing the grant port.
+
+The position of a word is the pair (frame, word number). For a grant, the
+distance ``d = (grant frame - current frame) mod 16`` decides where it lies. A
+start with ``d`` from 1 to 7, or with ``d = 0`` and a start word after the word
+number of the most recent valid word, is in the future. Every other start is in
+the past. A grant can therefore be placed at most seven frames ahead.
+
+Grants
+------
+
+.. list-table:: ``grant_tdata``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``frame``
+     - Frame of the start word, modulo 16
+   * - 19:4
+     - ``start_word``
+     - Word number at which the search window opens
+   * - 35:20
+     - ``words``
+     - Burst payload length in 144-bit words
+   * - 43:36
+     - ``onu``
+     - ONU number, 0 to 255
+   * - 46:44
+     - ``profile``
+     - Burst profile, 0 to 7
+   * - 63:47
+     - reserved
+     - Ignored
+
+Grants must be sent in time order. The grant port accepts a grant into the
+burst table, which also serves as the grant queue. The table has 128 entries.
+An entry stays allocated from acceptance until the last record of the burst has
+left the output, and ``grant_tready`` is low while no entry is free or while
+the previous grant is still being checked. Acceptance takes up to 32 cycles per
+grant.
+
+On acceptance the grant is checked. It is rejected when any of these holds:
+
+- the profile is disabled;
+- the profile's code slot is not valid;
+- the delimiter length is 0 or over 64, or the window is 0;
+- puncturing plus shortening is not below ``K`` of the code slot;
+- the payload holds no codeword (see Codeword cut);
+- the previous accepted grant's window has not opened yet and this grant's
+  start is not strictly after that grant's start.
+
+A rejected grant yields no record, uses no burst number, does not count as a
+predecessor, and increments ``CNT_REJECT``. An accepted grant takes the next
+burst number (16 bits, wrapping, starting at 0 after reset) and a snapshot of
+its profile, its code slot's ``N`` and ``K``, and its codeword count. Nothing
+later reads the profile registers for this burst. The burst holds a use of its
+code slot until its last record has left.
+
+The grant at the head of the queue is opened when the valid word at its start
+position arrives. If that word arrived before the grant reached the head, the
+grant is late and its burst is aborted with cause late. A grant that reaches
+the head while its start is in the past is late at once. Because the grant
+port and the sequencer are pipelined, a grant is certain to be opened only if
+it is accepted at least 64 cycles before its start word is presented at
+``soft_llr``. One accepted later may be opened or late.
+
+Search window and delimiter
+---------------------------
+
+The search window of a burst covers ``window`` valid words from the start word
+on. It closes early, before the start word of the next grant, when that grant's
+window opens first. Only one window is open at a time.
+
+A delimiter of length ``L`` is the bit string ``D[0..L-1]`` taken from bits
+``L-1:0`` of the profile's 64-bit ``DELIM`` value, where ``D[0]`` is sent first.
+A delimiter ends at stream bit ``e`` when the Hamming distance between the hard
+decisions of bits ``e-L+1 .. e`` and ``D[0..L-1]`` is at most the profile's
+``max_err``. Candidate end bits are every bit of every word in the window. The
+bits before ``e`` may lie in the word before the window, and bits before the
+first valid word after reset count as 0. The earliest candidate that matches
+wins, and the burst is locked. When the window closes without a match the burst
+is aborted with cause miss.
+
+Burst payload
+-------------
+
+The payload of a burst locked at bit ``e`` is the ``144 * words`` bits from
+``e + 1`` on. The burst ends normally when its last payload bit has arrived.
+When the next grant's window opens at a word that holds, or comes before, the
+last payload bit, the burst is aborted with cause collision.
+
+Codeword cut
+------------
+
+The code slot gives ``N = N_b * Z`` and ``K = (N_b - M_b) * Z``. The profile
+gives the puncturing ``p`` and the shortening ``s``. Codeword positions 0 to
+``K - 1`` are the information bits and ``K`` to ``N - 1`` the parity bits.
+Punctured positions are the first ``p`` information bits and shortened
+positions are the last ``s`` information bits. Neither is transmitted.
+
+A full codeword carries ``N_tx = N - p - s`` payload bits in codeword order:
+positions ``p`` to ``K - s - 1``, then ``K`` to ``N - 1``. Codewords follow
+each other in the payload with nothing between them. With ``T = 144 * words``
+the burst has ``T div N_tx`` full codewords and a remainder
+``r = T mod N_tx``. When ``r > N - K`` the remainder is one more codeword with
+the effective shortening ``s' = N - p - r``, so it carries positions ``p`` to
+``K - s' - 1`` and ``K`` to ``N - 1``. Otherwise the remainder is padding and
+is dropped. A burst whose count comes to zero is rejected at acceptance.
+
+For example, the rate-0.81 code at ``Z = 64`` has ``N = 4096`` and
+``K = 3328``. With ``p = 0`` and ``s = 128``, ``N_tx = 3968``. A grant of 60
+words carries 8,640 bits, so two full codewords and ``r = 704``. That is below
+``N - K = 768``, so the 704 bits are padding. With 61 words ``r = 848`` and a
+third codeword follows with ``s' = 3248`` and 80 transmitted information bits.
+
+Codewords are numbered from 0 within their burst. The decoder input for a
+codeword is the received LLR at every transmitted position, 0 at punctured
+positions and +7 at shortened positions (including the extra shortening of a
+last codeword).
+
+Decoder arithmetic
+------------------
+
+The decoder is a layered offset min-sum decoder. Every quantity below is an
+integer, and the RTL matches this description bit for bit.
+
+Let ``sat(x) = min(max(x, -63), 63)`` and ``sgn(x) = 1`` when ``x < 0``, else
+0. The code slot holds, for each row ``r < M_b`` and column ``c < N_b``, an
+enable bit and a shift ``h(r, c) < Z``. Check node ``z`` of row ``r`` connects
+to the variable ``v(r, z, c) = c * Z + ((z + h(r, c)) mod Z)`` of every
+enabled column ``c``.
+
+1. Load. The posterior of every position is its decoder input LLR,
+   ``P[v] = LLR[v]``. Every old check message ``R(r, z, c)`` is 0.
+2. Iterations. Iteration 1, 2, ... processes the rows in order 0 to
+   ``M_b - 1``. For row ``r`` and every check node ``z`` (the check nodes of a
+   row touch distinct variables, so their order is free):
+
+   - ``Q(c) = sat(P[v] - R(r, z, c))`` for each enabled column ``c``, with
+     ``v = v(r, z, c)``.
+   - ``min1`` is the smallest ``|Q(c)|``, ``idx`` the lowest column that has
+     it, and ``min2`` the smallest ``|Q(c)|`` over the other enabled columns.
+   - ``m1 = min(max(min1 - 1, 0), 31)`` and likewise ``m2`` from ``min2``. The
+     offset is 1.
+   - ``S`` is the XOR of ``sgn(Q(c))`` over the enabled columns.
+   - The new message is ``R'(c) = m`` or ``-m``, with ``m = m2`` for
+     ``c = idx`` and ``m1`` otherwise, negative when ``S XOR sgn(Q(c))`` is 1.
+   - ``P[v] = sat(Q(c) + R'(c))`` and ``R(r, z, c) = R'(c)``.
+
+3. Early stop. Iteration ``i`` is clean when, for every row, the XOR of
+   ``sgn(P[v])`` over the enabled columns of every check node is 0 with the
+   posteriors as read by that row (before its update), and no posterior written
+   during the iteration changed its ``sgn`` from the value read. A clean
+   iteration means the hard decisions stayed constant and satisfied every
+   check, so the codeword has converged at iteration ``i``.
+4. Stop and output. After each iteration the codeword stops when it is clean
+   (converged), when the iteration scheduler ends it (see Iteration budget) or
+   when its burst is aborted. The record's iteration count is the number of
+   iterations completed, including the clean one. The decoded bit at position
+   ``v`` is ``sgn(P[v])`` after the last completed iteration.
+
+The code table requires row weights from 2 to 24, so ``min2`` always exists.
+Because messages restart at zero, the result for a codeword depends only on its
+decoder input, its code and its iteration count.
+
+Iteration budget
+----------------
+
+Every codeword runs at least ``SC_FLOOR`` iterations (default 8) unless it
+converges earlier. After iteration ``i >= SC_FLOOR`` that is not clean, one more
+iteration runs only when ``i < SC_CAP`` and the scheduler grants it, so a codeword
+that does not converge stops after ``SC_FLOOR`` to ``SC_CAP`` iterations. The
+pool, the deficit round robin over ONUs, the soft mark and the high-water mark
+decide the grants. Their registers are listed in the register map and their
+rules in the iteration scheduler section of the design description. A codeword
+whose count ends below ``SC_FLOOR`` without converging was stopped by the
+high-water mark. Iteration counts of converged codewords are exact, and the
+payload of any codeword is the fixed-point result for its reported count.
+
+Output packets
+--------------
+
+Each granted codeword leaves as one packet. The first beat is the status record
+with ``out_tuser`` set and ``out_tkeep`` all ones. The information bits follow,
+128 per beat, bit ``128*j + b`` of the codeword in ``out_tdata[b]`` of payload
+beat ``j``. The information bits are positions 0 to ``K - s - 1`` (punctured
+positions included, shortened ones not), so a codeword carries ``K - s`` bits,
+or ``K - s'`` for a shortened last codeword. ``out_tkeep`` marks the bytes that
+hold at least one information bit, and unused bits of the last beat are 0.
+``out_tlast`` is set on the last beat. An aborted codeword's packet is the
+record beat alone.
+
+.. list-table:: Status record
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``onu``
+     - From the grant
+   * - 23:8
+     - ``burst``
+     - Burst number given at acceptance
+   * - 39:24
+     - ``index``
+     - Codeword index within the burst
+   * - 45:40
+     - ``iters``
+     - Iterations completed, 0 when aborted
+   * - 46
+     - ``corrected``
+     - Converged and ``corr_bits`` is not 0
+   * - 47
+     - ``failed``
+     - Decoded but not converged
+   * - 48
+     - ``aborted``
+     - Burst aborted before this codeword was delivered
+   * - 51:49
+     - ``cause``
+     - 0 none, 1 miss, 2 collision, 3 late, 4 overflow
+   * - 52
+     - ``last``
+     - Last codeword of the burst
+   * - 53
+     - ``code_slot``
+     - Code slot of the burst
+   * - 55:54
+     - reserved
+     - 0
+   * - 71:56
+     - ``info_bits``
+     - Information bits that follow, 0 when aborted
+   * - 87:72
+     - ``corr_bits``
+     - Transmitted positions whose decoded bit differs from the channel hard
+       decision, 0 when aborted
+   * - 127:88
+     - reserved
+     - 0
+
+``corr_bits`` counts positions ``p`` to ``K - s - 1`` and ``K`` to ``N - 1``
+(with ``s'`` for a shortened last codeword) whose decoded bit differs from the
+hard decision of the received LLR.
+
+Records of one burst leave in index order, each burst yields exactly one record
+per codeword of its count, and a packet is never interleaved with another.
+Packets of different bursts can leave in any order. A burst's codewords can
+overtake those of an earlier burst, for example when the earlier one is still
+decoding a slow codeword.
+
+Aborts
+------
+
+A burst is aborted on a delimiter miss, a collision, a late grant, or an ingest
+overflow (a codeword starts while no ingest slot is free). Everything of the
+burst still inside the block is discarded. A codeword counts as delivered once
+its record beat has left the output, and its packet then completes normally.
+Every codeword of the burst that has not been delivered gets one aborted record
+with the burst's cause, in index order, after the delivered ones. Which
+codewords are delivered before the abort depends on timing, so a verifier
+accepts any split of the burst into a first part of normal records and a second
+part of aborted records. An aborted burst whose codewords were all delivered
+already yields no further record.
+
+Each abort increments its global counter (``CNT_MISS``, ``CNT_COLLISION``,
+``CNT_LATE`` or ``CNT_OVERFLOW``) and sets its interrupt status bit, and a miss
+also increments the ONU's miss counter.
+
+Register map
+------------
+
+All registers are 32 bits wide. Reserved bits read as 0 and ignore writes.
+Reads take at least one wait state and writes none, except where the code table
+window says otherwise. ``pslverr`` is set for an unmapped address, a write to a
+read-only register, a write of a value out of range, and a refused code table
+command. A refused write changes nothing. Writing a counter clears it to 0,
+whatever the data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4E484643
+     - Block identifier
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - see text
+     - 3:0 log2 ``ZMAX``, 15:8 burst table entries (128, read as 0x80)
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 ``synced``, 1 frame load armed, 11:8 ingest level, 23:16 burst table
+       entries in use
+   * - 0x014
+     - ``FRAME_NEXT``
+     - RW
+     - 0
+     - 3:0 frame number for the next frame start. A write arms the load.
+   * - 0x018
+     - ``FRAME_NOW``
+     - RO
+     - 0
+     - 3:0 current frame, 31:16 word number of the last valid word
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 reject, 1 late, 2 collision, 3 overflow, 4 miss, 5 code table refusal
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x030
+     - ``CNT_REJECT``
+     - RC
+     - 0
+     - Rejected grants
+   * - 0x034
+     - ``CNT_LATE``
+     - RC
+     - 0
+     - Late grants
+   * - 0x038
+     - ``CNT_COLLISION``
+     - RC
+     - 0
+     - Collisions
+   * - 0x03C
+     - ``CNT_OVERFLOW``
+     - RC
+     - 0
+     - Ingest overflows
+   * - 0x040
+     - ``CNT_MISS``
+     - RC
+     - 0
+     - Delimiter misses
+   * - 0x044
+     - ``CNT_CT_REFUSED``
+     - RC
+     - 0
+     - Refused code table commands
+   * - 0x080
+     - ``SC_FLOOR``
+     - RW
+     - 8
+     - 5:0 iteration floor, 1 to 63
+   * - 0x084
+     - ``SC_CAP``
+     - RW
+     - 16
+     - 5:0 iteration cap, 1 to 63
+   * - 0x088
+     - ``SC_POOL_CREDIT``
+     - RW
+     - 22
+     - 11:0 pool credit per admitted codeword in 1/16 iteration
+   * - 0x08C
+     - ``SC_POOL_MAX``
+     - RW
+     - 1024
+     - 15:0 pool ceiling in 1/16 iteration
+   * - 0x090
+     - ``SC_SOFT_MARK``
+     - RW
+     - 3
+     - 3:0 extra iterations only while the ingest level is below this
+   * - 0x094
+     - ``SC_HIGH_MARK``
+     - RW
+     - 4
+     - 3:0 forced stops while the ingest level is at or above this
+   * - 0x098
+     - ``SC_QUANTUM``
+     - RW
+     - 1
+     - 5:0 deficit round robin quantum in iterations, 1 to 63
+   * - 0x09C
+     - ``SC_POOL_LEVEL``
+     - RO
+     - 0
+     - 15:0 pool level in 1/16 iteration
+   * - 0x100 + 0x20 * n
+     - ``PRF_DELIM_LO``
+     - RW
+     - 0
+     - Profile ``n`` (0 to 7) shadow: delimiter bits 31:0
+   * - 0x104 + 0x20 * n
+     - ``PRF_DELIM_HI``
+     - RW
+     - 0
+     - Delimiter bits 63:32
+   * - 0x108 + 0x20 * n
+     - ``PRF_SEARCH``
+     - RW
+     - 0
+     - 6:0 delimiter length ``L``, 14:8 ``max_err``, 23:16 window in words
+   * - 0x10C + 0x20 * n
+     - ``PRF_CUT``
+     - RW
+     - 0
+     - 13:0 puncturing ``p``, 29:16 shortening ``s``
+   * - 0x110 + 0x20 * n
+     - ``PRF_MODE``
+     - RW
+     - 0
+     - 0 code slot, 31 enable
+   * - 0x114 + 0x20 * n
+     - ``PRF_COMMIT``
+     - WO
+     - 
+     - Any write copies the shadow of profile ``n`` to its active set
+   * - 0x400
+     - ``CT_CMD``
+     - WO
+     -
+     - 1:0 command (1 open, 2 commit, 3 write row), 4 code slot, 11:8 row
+   * - 0x404
+     - ``CT_STATUS``
+     - RO
+     - 0
+     - 1:0 valid per slot, 3:2 open per slot, 15:8 uses of slot 0, 23:16 uses of
+       slot 1
+   * - 0x410 + 4 * n
+     - ``CT_GEOM``
+     - RW
+     - 0
+     - Code slot ``n``: 3:0 ``M_b``, 14:8 ``N_b``, 19:16 log2 ``Z``
+   * - 0x500 + 4 * c
+     - ``CT_ROW``
+     - RW
+     - 0
+     - Row staging, column ``c`` (0 to 63): 7:0 shift, 8 enable
+   * - 0x800 + 4 * i
+     - ``HIST``
+     - RC
+     - 0
+     - Records with iteration count ``i`` (0 to 63), aborted records excluded
+   * - 0x1000 + 16 * u
+     - ``ONU_CORR``
+     - RC
+     - 0
+     - ONU ``u``: corrected bits of converged codewords
+   * - 0x1004 + 16 * u
+     - ``ONU_FAILED``
+     - RC
+     - 0
+     - ONU ``u``: failed codewords
+   * - 0x1008 + 16 * u
+     - ``ONU_MISS``
+     - RC
+     - 0
+     - ONU ``u``: delimiter misses
+
+Access RO is read only, RW read and write, WO write only (reads return 0), W1C
+write one to clear, and RC a counter that a write clears. Counters are 32 bits
+and saturate at their maximum. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE``
+is not zero, and a status bit is set by its event whether or not it is enabled.
+
+Range checks on writes: ``SC_FLOOR``, ``SC_CAP`` and ``SC_QUANTUM`` refuse 0.
+``FRAME_NEXT`` and the profile shadows accept any value, because a profile is
+checked when a grant uses it.
+
+Profiles
+~~~~~~~~
+
+Firmware writes a profile's shadow registers in any order and then writes
+``PRF_COMMIT``, which copies the whole shadow to the active set in one cycle. A
+grant takes the active set as it stands in its acceptance cycle. A commit whose
+APB write completes in the same cycle as an acceptance takes effect from the
+next cycle, so that grant sees the old profile. A grant therefore sees either
+the old or the new profile, never a mixture. Reads return the shadow.
+
+Code table
+~~~~~~~~~~
+
+The block has two code slots. Each holds ``M_b`` (4 to 12), ``N_b`` (``M_b + 1``
+to 64), log2 ``Z`` (4 to log2 ``ZMAX``) and, for each of 12 rows and 64
+columns, an enable bit and a shift. Firmware loads a slot with these commands:
+
+1. ``CT_CMD`` open. The slot becomes invalid and open. Open is refused while
+   the slot has a use, that is while any accepted burst names it and has not
+   delivered its last record. Opening an open slot is allowed.
+2. ``CT_GEOM`` for the slot. Refused unless the slot is open.
+3. For each row, the 64 columns into ``CT_ROW``, then ``CT_CMD`` write row with
+   the slot and row number. Write row is refused unless the slot is open and
+   the row is below 12. ``CT_ROW`` keeps its contents after a write row.
+4. ``CT_CMD`` commit. It is refused unless the slot is open, every row below
+   ``M_b`` was written since the open, each such row has a weight from 2 to 24,
+   no enabled column is at or above ``N_b``, every enabled shift is below ``Z``,
+   and the geometry is in range. A refused commit leaves the slot open and
+   invalid. A successful one closes it and makes it valid.
+
+Every refused command sets ``pslverr``, increments ``CNT_CT_REFUSED`` and sets
+the code table refusal bit of ``IRQ_STATUS``. Writes to ``CT_CMD`` take one or
+more wait states.
+
+A grant accepted in the same cycle as an open command of its code slot takes
+its use first, so the open is refused. A profile that names an invalid code slot
+makes its grants be rejected.
+
+Meeting requests
+----------------
+
+Where two requests meet on one resource, the outcome is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Profile commit and grant acceptance in the same cycle
+     - The grant sees the old profile
+   * - Code slot open and a grant acceptance that names the slot, same cycle
+     - The grant takes its use, the open is refused
+   * - Abort and the record beat of one of the burst's codewords, same cycle
+     - The beat leaves, so the codeword counts as delivered
+   * - Abort while a packet of the burst is on the output
+     - The packet completes; the aborted records follow it
+   * - ``FRAME_NEXT`` write and a frame start in the same cycle
+     - The write arms the load for the next frame start
+   * - Counter clear and a counter event in the same cycle
+     - The clear applies first and the event is then counted, so the counter
+       reads 1. The same holds for a per-ONU counter and its update.
+   * - Two grants with the same start position
+     - The second is rejected while the first has not opened
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - Grant fails a check
+     - No record, ``CNT_REJECT``, interrupt bit 0
+   * - Grant late
+     - Aborted records for all its codewords, cause late
+   * - No delimiter in the window
+     - Aborted records, cause miss
+   * - Next window opens before the payload ends
+     - Aborted records for the undelivered codewords, cause collision
+   * - A codeword starts while all eight ingest slots are busy
+     - Aborted records for the undelivered codewords, cause overflow
+   * - Unmapped APB address, read-only register written, value out of range
+     - ``pslverr``, nothing changes
+   * - Refused code table command
+     - ``pslverr``, ``CNT_CT_REFUSED``, interrupt bit 5
