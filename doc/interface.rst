@@ -215,8 +215,9 @@ On acceptance the grant is checked. It is rejected when any of these holds:
 - the delimiter length is 0 or over 64, or the window is 0;
 - puncturing plus shortening is not below ``K`` of the code slot;
 - the payload holds no codeword (see Codeword cut);
-- the previous accepted grant's window has not opened yet and this grant's
-  start is not strictly after that grant's start.
+- the previous accepted grant is still waiting in the queue (neither opened
+  nor found late) and this grant's start is not strictly after that grant's
+  start.
 
 A rejected grant yields no record, uses no burst number, does not count as a
 predecessor, and increments ``CNT_REJECT``. An accepted grant takes the next
@@ -660,8 +661,9 @@ to 64), log2 ``Z`` (4 to log2 ``ZMAX``) and, for each of 12 rows and 64
 columns, an enable bit and a shift. Firmware loads a slot with these commands:
 
 1. ``CT_CMD`` open. The slot becomes invalid and open. Open is refused while
-   the slot has a use, that is while any accepted burst names it and has not
-   delivered its last record. Opening an open slot is allowed.
+   the slot has a use, that is while a grant naming it is being checked or
+   an accepted burst names it and has not delivered its last record. Opening
+   an open slot is allowed.
 2. ``CT_GEOM`` for the slot. Refused unless the slot is open.
 3. For each row, the 64 columns into ``CT_ROW``, then ``CT_CMD`` write row with
    the slot and row number. Write row is refused unless the slot is open and

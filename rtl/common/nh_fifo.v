@@ -20,6 +20,10 @@ module nh_fifo #(
   reg [AW-1:0] rd_ptr_q;
   reg [AW:0] level_q;
 
+  localparam integer LAST_INT = DEPTH - 1;
+  localparam [AW-1:0] LAST = LAST_INT[AW-1:0];
+  localparam [AW:0] FULL_LEVEL = DEPTH[AW:0];
+
   wire do_push = push && !full;
   wire do_pop = pop && !empty;
 
@@ -33,13 +37,13 @@ module nh_fifo #(
       rd_ptr_q <= {AW{1'b0}};
       level_q  <= {(AW + 1) {1'b0}};
     end else begin
-      if (do_push) wr_ptr_q <= (wr_ptr_q == DEPTH - 1) ? {AW{1'b0}} : wr_ptr_q + 1'b1;
-      if (do_pop) rd_ptr_q <= (rd_ptr_q == DEPTH - 1) ? {AW{1'b0}} : rd_ptr_q + 1'b1;
+      if (do_push) wr_ptr_q <= (wr_ptr_q == LAST) ? {AW{1'b0}} : wr_ptr_q + 1'b1;
+      if (do_pop) rd_ptr_q <= (rd_ptr_q == LAST) ? {AW{1'b0}} : rd_ptr_q + 1'b1;
       level_q <= level_q + {{AW{1'b0}}, do_push} - {{AW{1'b0}}, do_pop};
     end
   end
 
-  assign full = (level_q == DEPTH);
+  assign full = (level_q == FULL_LEVEL);
   assign empty = (level_q == 0);
   assign pop_data = mem[rd_ptr_q];
   assign level = level_q;
