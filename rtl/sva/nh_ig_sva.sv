@@ -1,0 +1,213 @@
+// Assertions of ingest, bound into every nh_ig and nh_ig_asm
+module nh_ig_sva #(
+    parameter ZMAX = 64
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [1:0] ig_alloc_valid,
+    input wire [2:0] ig_alloc_slot0,
+    input wire [2:0] ig_alloc_slot1,
+    input wire [1:0] ig_wr_valid,
+    input wire [5:0] ig_wr_slot,
+    input wire [1:0] ig_wq_overrun,
+    input wire [1:0] ig_ovr_valid,
+    input wire [1:0] ig_ovr_ack,
+    input wire dc_ig_rd_valid,
+    input wire [2:0] dc_ig_rd_slot,
+    input wire dc_ig_release_valid,
+    input wire [2:0] dc_ig_release_slot,
+    input wire sc_ig_admit,
+    input wire ig_sc_head_valid,
+    input wire [2:0] ig_sc_head_slot,
+    input wire [3:0] ig_sc_level,
+    input wire [7:0] ig_slot_busy,
+    input wire [15:0] ig_slot_state,
+    input wire [63:0] older
+);
+
+  `include "nh_defs.vh"
+
+  localparam [1:0] SLOT_FREE = 2'd0;
+  localparam [1:0] SLOT_FILL = 2'd1;
+  localparam [1:0] SLOT_WAIT = 2'd2;
+  localparam [1:0] SLOT_ADMIT = 2'd3;
+
+  function automatic [1:0] state_of(input [2:0] slot);
+    state_of = ig_slot_state[slot*2+:2];
+  endfunction
+
+  // accesses per slot memory
+  function automatic [1:0] accesses(input [2:0] slot);
+    accesses = 2'(ig_wr_valid[0] && ig_wr_slot[2:0] == slot) +
+        2'(ig_wr_valid[1] && ig_wr_slot[5:3] == slot) + 2'(dc_ig_rd_valid && dc_ig_rd_slot == slot);
+  endfunction
+
+  genvar k;
+  generate
+    for (k = 0; k < ING_SLOTS; k = k + 1) begin : g_slot
+      one_access :
+      assert property (@(posedge clk) disable iff (!rst_n) accesses(3'(k)) <= 2'd1);
+    end
+  endgenerate
+
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_engine
+      write_filling :
+      assert property (@(posedge clk) disable iff (!rst_n) ig_wr_valid[k] |-> state_of(
+          ig_wr_slot[k*3+:3]
+      ) == SLOT_FILL);
+
+      queue_report :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ig_wq_overrun[k] |-> !ig_ovr_valid[k] || ig_ovr_ack[k]);
+    end
+  endgenerate
+
+  read_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_ig_rd_valid |-> state_of(
+      dc_ig_rd_slot
+  ) == SLOT_ADMIT);
+
+  release_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_ig_release_valid |-> state_of(
+      dc_ig_release_slot
+  ) == SLOT_ADMIT);
+
+  // free list
+  alloc_free0 :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_alloc_valid[0] |-> state_of(
+      ig_alloc_slot0
+  ) == SLOT_FREE);
+
+  alloc_free1 :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_alloc_valid[1] |-> state_of(
+      ig_alloc_slot1
+  ) == SLOT_FREE);
+
+  alloc_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_alloc_valid == 2'b11 |-> ig_alloc_slot0 != ig_alloc_slot1);
+
+  alloc_takes :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_alloc_valid[0] |=> state_of(
+      $past(ig_alloc_slot0)
+  ) == SLOT_FILL);
+
+  // level
+  level_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_sc_level == 4'($countones(ig_slot_busy)));
+
+  level_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_sc_level <= $past(
+      ig_sc_level
+  ) + 4'($countones(
+      $past(ig_alloc_valid)
+  )));
+
+  // head order
+  function automatic logic older_waiting(input [2:0] slot);
+    older_waiting = 1'b0;
+    for (int j = 0; j < ING_SLOTS; j++) begin
+      if (state_of(3'(j)) == SLOT_WAIT && older[j*ING_SLOTS+int'(slot)]) older_waiting = 1'b1;
+    end
+  endfunction
+
+  head_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_sc_head_valid |-> state_of(
+      ig_sc_head_slot
+  ) == SLOT_WAIT);
+
+  head_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_sc_head_valid |-> !older_waiting(
+      ig_sc_head_slot
+  ));
+
+  admit_head :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_ig_admit |-> ig_sc_head_valid);
+
+  generate
+    for (k = 0; k < ING_SLOTS * ING_SLOTS; k = k + 1) begin : g_age
+      if (k / ING_SLOTS < k % ING_SLOTS) begin : g_pair
+        age_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            ig_slot_busy[k/ING_SLOTS] && ig_slot_busy[k%ING_SLOTS] |->
+            older[k] != older[(k%ING_SLOTS)*ING_SLOTS+k/ING_SLOTS]);
+      end
+    end
+  endgenerate
+
+endmodule
+
+module nh_ig_asm_sva #(
+    parameter ZMAX = 64
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire merge_part,
+    input wire [3:0] present,
+    input wire [3:0] info_word,
+    input wire [3:0] par_word,
+    input wire [3:0] part_word,
+    input wire [2:0] count
+);
+
+  `include "nh_defs.vh"
+
+  logic [IWORD_W-1:0] first_word;
+
+  always_comb begin
+    casez (present)
+      4'b???1: first_word = info_word;
+      4'b??10: first_word = info_word + 4'd1;
+      4'b?100: first_word = par_word;
+      4'b1000: first_word = par_word + 4'd1;
+      default: first_word = part_word + 4'd1;
+    endcase
+  end
+
+  partial_word :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_part |-> first_word == part_word);
+
+  queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= 3'd4);
+
+endmodule
+
+bind nh_ig nh_ig_sva #(
+    .ZMAX(ZMAX)
+) u_nh_ig_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ig_alloc_valid     (ig_alloc_valid),
+    .ig_alloc_slot0     (ig_alloc_slot0),
+    .ig_alloc_slot1     (ig_alloc_slot1),
+    .ig_wr_valid        (ig_wr_valid),
+    .ig_wr_slot         (ig_wr_slot),
+    .ig_wq_overrun      (ig_wq_overrun),
+    .ig_ovr_valid       (ig_ovr_valid),
+    .ig_ovr_ack         (ig_ovr_ack),
+    .dc_ig_rd_valid     (dc_ig_rd_valid),
+    .dc_ig_rd_slot      (dc_ig_rd_slot),
+    .dc_ig_release_valid(dc_ig_release_valid),
+    .dc_ig_release_slot (dc_ig_release_slot),
+    .sc_ig_admit        (sc_ig_admit),
+    .ig_sc_head_valid   (ig_sc_head_valid),
+    .ig_sc_head_slot    (ig_sc_head_slot),
+    .ig_sc_level        (ig_sc_level),
+    .ig_slot_busy       (ig_slot_busy),
+    .ig_slot_state      (ig_slot_state),
+    .older              (u_slots.older_q)
+);
+
+bind nh_ig_asm nh_ig_asm_sva #(
+    .ZMAX(ZMAX)
+) u_nh_ig_asm_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .merge_part(merge_part),
+    .present   (ig_present_s5),
+    .info_word (ig_info_word_s5),
+    .par_word  (ig_par_word_s5),
+    .part_word (wq_part_word_q),
+    .count     (wq_count_q)
+);
