@@ -214,7 +214,10 @@ On acceptance the grant is checked. It is rejected when any of these holds:
 - the profile's code slot is not valid;
 - the delimiter length is 0 or over 64, or the window is 0;
 - puncturing plus shortening is not below ``K`` of the code slot;
-- the payload holds no codeword (see Codeword cut);
+- a full codeword would carry fewer than 144 payload bits
+  (``N - p - s < 144``), because ingest takes at most two codewords from one
+  input word;
+- the payload holds no codeword (see Codeword cut), or more than 65,535;
 - the previous accepted grant is still waiting in the queue (neither opened
   nor found late) and this grant's start is not strictly after that grant's
   start.

@@ -205,7 +205,8 @@ module nh_gs_accept #(
   always @(posedge clk) begin
     if (state_q == ST_CHECK) begin
       static_ok_q <= enable_q && slot_valid_q && delim_ok && (window_q != {PRF_WIN_W{1'b0}});
-      cut_ok_q <= {{(CW_W - PRF_CUT_W - 1) {1'b0}}, cut_sum} < k_q;
+      cut_ok_q <= ({{(CW_W - PRF_CUT_W - 1) {1'b0}}, cut_sum} < k_q) &&
+          (n_q - {{(CW_W - PRF_CUT_W - 1) {1'b0}}, cut_sum} >= LANES);
       order_ok_q <= order_ok;
       total_bits_q <= total_bits;
       parity_q <= n_q - k_q;
