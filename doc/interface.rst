@@ -667,18 +667,22 @@ columns, an enable bit and a shift. Firmware loads a slot with these commands:
    the slot has a use, that is while a grant naming it is being checked or
    an accepted burst names it and has not delivered its last record. Opening
    an open slot is allowed.
-2. ``CT_GEOM`` for the slot. Refused unless the slot is open.
+2. ``CT_GEOM`` for the slot. Refused unless the slot is open. Any value is
+   stored and the ranges are checked at commit.
 3. For each row, the 64 columns into ``CT_ROW``, then ``CT_CMD`` write row with
    the slot and row number. Write row is refused unless the slot is open and
-   the row is below 12. ``CT_ROW`` keeps its contents after a write row.
+   the row is below 12. ``CT_ROW`` accepts writes at any time and keeps its
+   contents after a write row.
 4. ``CT_CMD`` commit. It is refused unless the slot is open, every row below
    ``M_b`` was written since the open, each such row has a weight from 2 to 24,
    no enabled column is at or above ``N_b``, every enabled shift is below ``Z``,
    and the geometry is in range. A refused commit leaves the slot open and
    invalid. A successful one closes it and makes it valid.
 
-Every refused command sets ``pslverr``, increments ``CNT_CT_REFUSED`` and sets
-the code table refusal bit of ``IRQ_STATUS``. Writes to ``CT_CMD`` take one or
+Every refused command, including a refused ``CT_GEOM`` write, sets
+``pslverr``, increments ``CNT_CT_REFUSED`` and sets the code table refusal bit
+of ``IRQ_STATUS``. A ``CT_CMD`` write with command 0 is an out-of-range write:
+it sets ``pslverr`` and is not counted. Writes to ``CT_CMD`` take one or
 more wait states.
 
 A grant accepted in the same cycle as an open command of its code slot takes

@@ -1,0 +1,3 @@
++incdir+include
+co/nh_co_corr.v
+co/nh_co.v

@@ -1,0 +1,3 @@
++incdir+include
+ct/nh_ct_rot.v
+ct/nh_ct.v

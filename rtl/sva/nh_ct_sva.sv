@@ -1,0 +1,115 @@
+// Checker for the code table, bound into every nh_ct
+// The checker takes every port of its unit, so unused inputs are expected.
+/* verilator lint_off UNUSEDSIGNAL */
+module nh_ct_sva #(
+    parameter ZMAX = 64
+) (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         rg_ct_req,
+    input wire         rg_ct_write,
+    input wire [ 11:0] rg_ct_addr,
+    input wire [ 31:0] rg_ct_wdata,
+    input wire         ct_rg_ack,
+    input wire [ 31:0] ct_rg_rdata,
+    input wire         ct_rg_err,
+    input wire         ct_rg_refused,
+    input wire         gs_ct_acquire_valid,
+    input wire         gs_ct_acquire_slot,
+    input wire         gs_ct_release_valid,
+    input wire         gs_ct_release_slot,
+    input wire [  1:0] ct_slot_valid,
+    input wire [ 31:0] ct_slot_n,
+    input wire [ 31:0] ct_slot_k,
+    input wire [  7:0] ct_slot_zlog,
+    input wire [  7:0] ct_slot_mb,
+    input wire [ 13:0] ct_slot_nb,
+    input wire         dc_ct_rd_valid,
+    input wire         dc_ct_rd_slot,
+    input wire [  3:0] dc_ct_rd_row,
+    input wire [ 63:0] ct_dc_row_en,
+    input wire [511:0] ct_dc_row_shift
+);
+
+  `include "nh_defs.vh"
+
+  localparam USE_W = 8;
+
+  // requests in flight
+  reg [1:0] pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pending_q <= 2'd0;
+    else pending_q <= pending_q + {1'b0, rg_ct_req} - {1'b0, ct_rg_ack};
+  end
+
+  a_ct_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_ct_req |-> pending_q == 2'd0);
+
+  a_ct_ack_answers :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_ct_req |-> ##3 ct_rg_ack);
+
+  a_ct_ack_only_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_rg_ack |-> pending_q != 2'd0);
+
+  a_ct_refused_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_rg_refused |-> ct_rg_ack && ct_rg_err);
+
+  // shadow use counts
+  genvar s;
+
+  for (s = 0; s < CSLOT_N; s = s + 1) begin : g_slot
+    wire acquire = gs_ct_acquire_valid && (gs_ct_acquire_slot == s);
+    wire release_use = gs_ct_release_valid && (gs_ct_release_slot == s);
+    reg [USE_W:0] uses_q;
+    reg valid_q;
+    reg open_allowed_q;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        uses_q <= {(USE_W + 1) {1'b0}};
+        valid_q <= 1'b0;
+        open_allowed_q <= 1'b0;
+      end else begin
+        uses_q <= uses_q + {{USE_W{1'b0}}, acquire} - {{USE_W{1'b0}}, release_use};
+        valid_q <= ct_slot_valid[s];
+        open_allowed_q <= (uses_q == 0) && !acquire;
+      end
+    end
+
+    a_ct_use_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n) release_use |-> uses_q != 0 || acquire);
+
+    a_ct_use_fits :
+    assert property (@(posedge clk) disable iff (!rst_n) uses_q <= BT_DEPTH);
+
+    a_ct_no_open_while_used :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q && !ct_slot_valid[s] |-> open_allowed_q);
+
+    a_ct_used_slot_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) uses_q != 0 |-> ct_slot_valid[s]);
+
+    a_ct_geometry_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ct_slot_valid[s] ##1 ct_slot_valid[s] |->
+        $stable(
+        ct_slot_n[s*CW_W+:CW_W]
+    ) && $stable(
+        ct_slot_k[s*CW_W+:CW_W]
+    ) && $stable(
+        ct_slot_zlog[s*ZLOG_W+:ZLOG_W]
+    ) && $stable(
+        ct_slot_mb[s*ROW_W+:ROW_W]
+    ) && $stable(
+        ct_slot_nb[s*NB_W+:NB_W]
+    ));
+
+    c_ct_acquire_with_open :
+    cover property (@(posedge clk) disable iff (!rst_n) acquire && uses_q == 0 && ct_slot_valid[s]);
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind nh_ct nh_ct_sva #(.ZMAX(ZMAX)) u_ct_sva (.*);
