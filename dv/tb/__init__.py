@@ -1,0 +1,1 @@
+"""Top-level cocotb environment of Niihau-FEC."""

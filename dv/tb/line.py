@@ -1,0 +1,199 @@
+"""Soft-bit line of the PMA and DSP model: idle noise, bursts, valid pattern and frames."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from nh_model import channel
+from nh_model.cut import cut, transmitted_positions
+
+LANES = 144
+LLR_MIN = -8
+LLR_MAX = 7
+
+
+@dataclass(frozen=True)
+class Delimiter:
+    value: int
+    length: int
+
+    def bits(self):
+        # D[0] is bit 0 of the DELIM value and is sent first
+        return np.array([(self.value >> i) & 1 for i in range(self.length)], dtype=np.uint8)
+
+
+def preamble(length):
+    return np.arange(length, dtype=np.uint8) & 1
+
+
+def worst_sidelobe(delim, preamble_bits=64):
+    """Smallest Hamming distance of the delimiter to any earlier window of preamble plus delimiter."""
+    d = delim.bits().astype(np.int16)
+    stream = np.concatenate([preamble(preamble_bits), delim.bits()]).astype(np.int16)
+    best = delim.length
+    for end in range(delim.length - 1, len(stream) - 1):
+        window = stream[end - delim.length + 1:end + 1]
+        best = min(best, int(np.sum(window != d)))
+    return best
+
+
+def search_delimiter(seed, length, tries=400):
+    """Delimiter of the given length with the largest worst sidelobe among seeded random draws."""
+    rng = np.random.default_rng(seed)
+    best, best_value = -1, 0
+    for _ in range(tries):
+        value = int(rng.integers(0, 1 << length, dtype=np.uint64)) if length < 64 else \
+            int(rng.integers(0, 1 << 63, dtype=np.uint64)) | (int(rng.integers(0, 2)) << 63)
+        lobe = worst_sidelobe(Delimiter(value, length))
+        if lobe > best:
+            best, best_value = lobe, value
+    return Delimiter(best_value, length)
+
+
+# Delimiters of the tests, found by search_delimiter with the seeds below and
+# pinned here so that a change of NumPy does not change the stimulus.
+D64 = Delimiter(0xE4986385AD1DBCCE, 64)
+D32 = Delimiter(0x768656FB, 32)
+D16 = Delimiter(0xE336, 16)
+DELIMITER_SEEDS = {64: 64, 32: 32, 16: 16}
+
+
+def modulate(rng, bits, ebn0_db=None, rate=1.0, magnitude=(1, 7)):
+    """4-bit LLRs for bits: AWGN at ebn0_db, or noise free with random magnitudes."""
+    bits = np.asarray(bits, dtype=np.uint8)
+    if ebn0_db is None:
+        mag = rng.integers(magnitude[0], magnitude[1] + 1, size=bits.shape)
+        llr = np.where(bits == 1, -mag, mag)
+        if magnitude[1] == LLR_MAX:
+            llr = np.where((bits == 1) & (mag == LLR_MAX) & (rng.random(bits.shape) < 0.5), LLR_MIN, llr)
+        return llr.astype(np.int8)
+    return channel.quantize(channel.bpsk_awgn(rng, bits, ebn0_db, rate))
+
+
+@dataclass
+class Codeword:
+    index: int
+    shortening: int
+    info: np.ndarray
+    cw: np.ndarray
+
+
+@dataclass
+class BurstImage:
+    """Bits and LLRs an ONU sends: preamble, delimiter and payload."""
+
+    code: object
+    puncture: int
+    shorten: int
+    words: int
+    delim: Delimiter
+    preamble_bits: int
+    bits: np.ndarray
+    llr: np.ndarray
+    codewords: list = field(default_factory=list)
+
+    @property
+    def delim_end(self):
+        # offset of the last delimiter bit from the start of the image
+        return self.preamble_bits + self.delim.length - 1
+
+    @property
+    def payload_bits(self):
+        return LANES * self.words
+
+
+def build_burst(rng, code, puncture, shorten, words, delim, preamble_bits=32,
+                ebn0_db=None, magnitude=(1, 7)):
+    layout = cut(code.n, code.k, puncture, shorten, words)
+    payload = rng.integers(0, 2, size=LANES * words, dtype=np.uint8)
+    codewords = []
+    for j in range(layout.count):
+        s = layout.shortening(j)
+        info = channel.random_info(rng, code, s)
+        cw = code.encode(info)
+        pos = transmitted_positions(code.n, code.k, puncture, s)
+        payload[layout.start(j):layout.start(j) + len(pos)] = cw[pos]
+        codewords.append(Codeword(j, s, info, cw))
+    bits = np.concatenate([preamble(preamble_bits), delim.bits(), payload])
+    rate = (code.k - shorten) / max(code.n - puncture - shorten, 1)
+    llr = modulate(rng, bits, ebn0_db, rate, magnitude)
+    return BurstImage(code, puncture, shorten, words, delim, preamble_bits, bits, llr, codewords)
+
+
+class Line:
+    """Soft-bit content of one reset epoch, numbered as in the specification.
+
+    Words are made in order when the driver first asks for them. Bursts must be
+    placed before their first word is made.
+    """
+
+    def __init__(self, seed, idle_range=3):
+        self.rng = np.random.default_rng(seed)
+        self.idle_range = idle_range
+        self.llr = np.zeros(LANES * 4096, dtype=np.int8)
+        self.made = 0
+        self.segments = []
+        self.plan_end = 0
+
+    def place(self, start_bit, llr):
+        llr = np.asarray(llr, dtype=np.int8)
+        end = start_bit + len(llr)
+        if start_bit < LANES * self.made:
+            raise ValueError(f"segment at bit {start_bit} is already on the line (word {self.made})")
+        for s, seg in self.segments:
+            if start_bit < s + len(seg) and s < end:
+                raise ValueError(f"segment at bit {start_bit} overlaps one at bit {s}")
+        self.segments.append((start_bit, llr))
+        self.segments.sort(key=lambda item: item[0])
+        self.plan_end = max(self.plan_end, end)
+
+    def word(self, w):
+        while self.made <= w:
+            self._make()
+        return self.llr[LANES * w:LANES * (w + 1)]
+
+    def _make(self):
+        w = self.made
+        if LANES * (w + 1) > len(self.llr):
+            self.llr = np.concatenate([self.llr, np.zeros_like(self.llr)])
+        lo, hi = LANES * w, LANES * (w + 1)
+        self.llr[lo:hi] = self.rng.integers(-self.idle_range, self.idle_range + 1, size=LANES)
+        for s, seg in self.segments:
+            e = s + len(seg)
+            if e <= lo or s >= hi:
+                continue
+            a, b = max(s, lo), min(e, hi)
+            self.llr[a:b] = seg[a - s:b - s]
+        self.segments = [(s, seg) for s, seg in self.segments if s + len(seg) > hi]
+        self.made += 1
+
+    def stream(self):
+        return self.llr[:LANES * self.made]
+
+
+class ValidPattern:
+    """Gearbox valid strobe: valid when a fractional accumulator wraps, with seeded jitter."""
+
+    def __init__(self, seed, rate, jitter=0.05):
+        self.rng = np.random.default_rng(seed)
+        self.rate = rate
+        self.jitter = jitter
+        self.acc = 0.0
+
+    def next(self):
+        self.acc += self.rate + (self.rng.uniform(-self.jitter, self.jitter) if self.jitter else 0.0)
+        if self.acc >= 1.0:
+            self.acc -= 1.0
+            return True
+        return False
+
+
+FULL_RATE = 0.965
+QUARTER_RATE = 0.25
+
+
+def pack_word(llr):
+    """576-bit soft_llr value of 144 LLRs, lane i in bits 4i+3:4i."""
+    nib = np.asarray(llr, dtype=np.int8).astype(np.uint8) & 0xF
+    packed = nib[0::2] | (nib[1::2] << 4)
+    return int.from_bytes(packed.tobytes(), "little")

@@ -1,0 +1,3 @@
+"""Tests that fail against the current design, each with its reason. They run but do not fail the run."""
+
+KNOWN_ISSUES = {}
