@@ -39,6 +39,10 @@ module nh_top #(
 
 `include "nh_defs.vh"
 
+  // Every write writes the whole register and protection is not checked, so
+  // pstrb and pprot are left unused.
+  wire apb_unused = ^{pstrb, pprot};
+
   // reset
   wire rst_n_sync;
 

@@ -217,10 +217,12 @@ class Tlm:
                 reason = "delimiter length or window"
             elif prof.puncture + prof.shorten >= code.k:
                 reason = "puncturing plus shortening not below K"
+            elif code.n - prof.puncture - prof.shorten < 144:
+                reason = "full codeword shorter than one word"
             else:
                 p.layout = cut(code.n, code.k, prof.puncture, prof.shorten, g.words)
-                if p.layout.count == 0:
-                    reason = "no codeword"
+                if p.layout.count == 0 or p.layout.count > 65535:
+                    reason = "no codeword or too many"
             if not reason and previous is not None:
                 reason = self.order_check(previous, p)
             if reason:
