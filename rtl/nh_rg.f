@@ -1,0 +1,3 @@
+rg/nh_rg_cnt.v
+rg/nh_rg_onu.v
+rg/nh_rg.v

@@ -1,0 +1,2 @@
+sc/nh_sc_drr.v
+sc/nh_sc.v

@@ -1,0 +1,367 @@
+// Iteration scheduler. It admits the ingest head into a free decoder slot when
+// reorder has a descriptor and the pages, and answers every iteration boundary
+// one cycle later with continue or stop: the floor first, then extra
+// iterations granted from the shared pool by deficit round robin over ONUs,
+// and forced stops while the ingest level is at the high-water mark.
+module nh_sc #(
+    parameter ZMAX = 64
+) (
+    clk,
+    rst_n,
+    ig_sc_head_valid,
+    ig_sc_head_slot,
+    ig_sc_head_cwd,
+    ig_sc_level,
+    sc_ig_admit,
+    gs_tag_aborted,
+    dc_sc_slot_free,
+    sc_dc_load_valid,
+    sc_dc_load_dslot,
+    sc_dc_load_islot,
+    sc_dc_load_cwd,
+    sc_dc_load_desc,
+    dc_sc_bnd_valid,
+    dc_sc_bnd_dslot,
+    dc_sc_bnd_iters,
+    dc_sc_bnd_clean,
+    sc_dc_dec_valid,
+    sc_dc_dec_dslot,
+    sc_dc_dec_stop,
+    ro_sc_desc_avail,
+    ro_sc_next_desc,
+    ro_sc_pages_free,
+    sc_ro_alloc_valid,
+    sc_ro_alloc_cwd,
+    sc_ro_alloc_pages,
+    rg_sc_floor,
+    rg_sc_cap,
+    rg_sc_pool_credit,
+    rg_sc_pool_max,
+    rg_sc_soft_mark,
+    rg_sc_high_mark,
+    rg_sc_quantum,
+    sc_rg_pool_level
+);
+
+  `include "nh_defs.vh"
+
+  localparam PBIT_W = $clog2(PAGE_BITS);
+  localparam POOL_W = 16;
+  localparam ONE_ITER = 16;
+
+  // Cycles from the load command until ingest has released the slot: one RAM
+  // word per cycle, the ingest read latency and the command and release
+  // registers.
+  localparam LOAD_CYCLES = ING_DEPTH + IG_RD_LAT + 2;
+  localparam TIMER_W = $clog2(LOAD_CYCLES + 1);
+
+  localparam SLOT_FREE = 2'd0;
+  localparam SLOT_LOAD = 2'd1;
+  localparam SLOT_RUN = 2'd2;
+  localparam SLOT_STOP = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ig_sc_head_valid;
+  input wire [ISLOT_W-1:0] ig_sc_head_slot;
+  input wire [CWD_W-1:0] ig_sc_head_cwd;
+  input wire [LEVEL_W-1:0] ig_sc_level;
+  output wire sc_ig_admit;
+  input wire [BT_DEPTH-1:0] gs_tag_aborted;
+  input wire [DEC_SLOTS-1:0] dc_sc_slot_free;
+  output wire sc_dc_load_valid;
+  output wire [DSLOT_W-1:0] sc_dc_load_dslot;
+  output wire [ISLOT_W-1:0] sc_dc_load_islot;
+  output wire [CWD_W-1:0] sc_dc_load_cwd;
+  output wire [DESC_W-1:0] sc_dc_load_desc;
+  input wire dc_sc_bnd_valid;
+  input wire [DSLOT_W-1:0] dc_sc_bnd_dslot;
+  input wire [ITER_W-1:0] dc_sc_bnd_iters;
+  input wire dc_sc_bnd_clean;
+  output wire sc_dc_dec_valid;
+  output wire [DSLOT_W-1:0] sc_dc_dec_dslot;
+  output wire sc_dc_dec_stop;
+  input wire ro_sc_desc_avail;
+  input wire [DESC_W-1:0] ro_sc_next_desc;
+  input wire [PCNT_W-1:0] ro_sc_pages_free;
+  output wire sc_ro_alloc_valid;
+  output wire [CWD_W-1:0] sc_ro_alloc_cwd;
+  output wire [CWPAGE_W:0] sc_ro_alloc_pages;
+  input wire [ITER_W-1:0] rg_sc_floor;
+  input wire [ITER_W-1:0] rg_sc_cap;
+  input wire [11:0] rg_sc_pool_credit;
+  input wire [POOL_W-1:0] rg_sc_pool_max;
+  input wire [LEVEL_W-1:0] rg_sc_soft_mark;
+  input wire [LEVEL_W-1:0] rg_sc_high_mark;
+  input wire [ITER_W-1:0] rg_sc_quantum;
+  output wire [POOL_W-1:0] sc_rg_pool_level;
+
+  // decoder slots as seen from here
+  reg [1:0] slot_state_q[0:DEC_SLOTS-1];
+  reg [DEC_SLOTS-1:0] slot_busy_seen_q;
+  reg [TIMER_W-1:0] slot_timer_q[0:DEC_SLOTS-1];
+  reg [ITER_W-1:0] slot_iters_q[0:DEC_SLOTS-1];
+  reg [ONU_W-1:0] slot_onu_q[0:DEC_SLOTS-1];
+  reg [TAG_W-1:0] slot_tag_q[0:DEC_SLOTS-1];
+
+  // admission
+  // The decision is registered and the command goes out in the next cycle,
+  // with the head's descriptor as presented then. The other units update at
+  // the end of the command cycle, so no decision is taken in that cycle.
+  reg admit_q;
+  reg [DSLOT_W-1:0] admit_dslot_q;
+  reg [ISLOT_W-1:0] admit_islot_q;
+  reg [CWPAGE_W:0] admit_pages_q;
+
+  wire [TAG_W-1:0] head_tag = ig_sc_head_cwd[CWD_TAG_LSB+:TAG_W];
+  // an information length stays under 16 pages, so its upper bits are 0
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CW_W-1:0] head_info = ig_sc_head_cwd[CWD_K_LSB+:CW_W] - ig_sc_head_cwd[CWD_S_LSB+:CW_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CWPAGE_W:0] head_pages = head_info[PBIT_W+CWPAGE_W:PBIT_W] + (head_info[PBIT_W-1:0] != 0);
+
+  reg [DEC_SLOTS-1:0] slot_open;
+  reg free_found;
+  reg [DSLOT_W-1:0] free_slot;
+  integer f;
+
+  always @(*) begin
+    free_found = 1'b0;
+    free_slot  = {DSLOT_W{1'b0}};
+    for (f = DEC_SLOTS - 1; f >= 0; f = f - 1) begin
+      slot_open[f] = dc_sc_slot_free[f] && (slot_state_q[f] == SLOT_FREE);
+      if (slot_open[f]) begin
+        free_found = 1'b1;
+        free_slot  = f[DSLOT_W-1:0];
+      end
+    end
+  end
+
+  wire admit_now = !admit_q && ig_sc_head_valid && !gs_tag_aborted[head_tag] && free_found &&
+                   ro_sc_desc_avail && ({{(PCNT_W - CWPAGE_W - 1) {1'b0}}, head_pages} <= ro_sc_pages_free);
+
+  // the command is dropped if ingest no longer presents the decided codeword
+  wire admit_go = admit_q && ig_sc_head_valid && (ig_sc_head_slot == admit_islot_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_q <= 1'b0;
+      admit_dslot_q <= {DSLOT_W{1'b0}};
+      admit_islot_q <= {ISLOT_W{1'b0}};
+      admit_pages_q <= {(CWPAGE_W + 1) {1'b0}};
+    end else begin
+      admit_q <= admit_now;
+      if (admit_now) begin
+        admit_dslot_q <= free_slot;
+        admit_islot_q <= ig_sc_head_slot;
+        admit_pages_q <= head_pages;
+      end
+    end
+  end
+
+  assign sc_ig_admit = admit_go;
+  assign sc_dc_load_valid = admit_go;
+  assign sc_dc_load_dslot = admit_dslot_q;
+  assign sc_dc_load_islot = admit_islot_q;
+  assign sc_dc_load_cwd = ig_sc_head_cwd;
+  assign sc_dc_load_desc = ro_sc_next_desc;
+  assign sc_ro_alloc_valid = admit_go;
+  assign sc_ro_alloc_cwd = ig_sc_head_cwd;
+  assign sc_ro_alloc_pages = admit_pages_q;
+
+  // high water
+  // Slots that are loading or stopping each free an ingest slot within a drain
+  // and a load, so they are taken off the level before it is compared. A slot
+  // with its load command decided counts as loading already.
+  reg [DEC_SLOTS-1:0] slot_leaving;
+  reg [DEC_SLOTS-1:0] slot_running;
+  reg [2:0] leaving_count;
+  integer c;
+
+  always @(*) begin
+    leaving_count = 3'd0;
+    for (c = 0; c < DEC_SLOTS; c = c + 1) begin
+      slot_leaving[c] = (slot_state_q[c] == SLOT_LOAD) || (slot_state_q[c] == SLOT_STOP) ||
+                        (admit_q && (admit_dslot_q == c[DSLOT_W-1:0]));
+      slot_running[c] = (slot_state_q[c] == SLOT_LOAD) || (slot_state_q[c] == SLOT_RUN);
+      leaving_count = leaving_count + {2'b00, slot_leaving[c]};
+    end
+  end
+
+  wire high_water = {1'b0, ig_sc_level} >= ({1'b0, rg_sc_high_mark} + {2'b00, leaving_count});
+
+  // the running slot with the most iterations, lowest slot on a tie
+  reg victim_found;
+  reg [DSLOT_W-1:0] victim_slot;
+  reg [ITER_W-1:0] victim_iters;
+  integer v;
+
+  always @(*) begin
+    victim_found = 1'b0;
+    victim_slot  = {DSLOT_W{1'b0}};
+    victim_iters = {ITER_W{1'b0}};
+    for (v = 0; v < DEC_SLOTS; v = v + 1) begin
+      if (slot_running[v] && (!victim_found || (slot_iters_q[v] > victim_iters))) begin
+        victim_found = 1'b1;
+        victim_slot  = v[DSLOT_W-1:0];
+        victim_iters = slot_iters_q[v];
+      end
+    end
+  end
+
+  reg force_q;
+  reg [DSLOT_W-1:0] force_slot_q;
+  reg soft_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      force_q <= 1'b0;
+      force_slot_q <= {DSLOT_W{1'b0}};
+      soft_ok_q <= 1'b0;
+    end else begin
+      force_q <= high_water && victim_found;
+      force_slot_q <= victim_slot;
+      soft_ok_q <= ig_sc_level < rg_sc_soft_mark;
+    end
+  end
+
+  // boundary decision
+  reg [POOL_W-1:0] pool_q;
+
+  wire [DSLOT_W-1:0] bnd_slot = dc_sc_bnd_dslot;
+  wire bnd_stopping = (slot_state_q[bnd_slot] == SLOT_STOP);
+  wire bnd_forced = force_q && (force_slot_q == bnd_slot);
+  wire bnd_floor = dc_sc_bnd_iters < rg_sc_floor;
+  wire bnd_extra_ok = (dc_sc_bnd_iters < rg_sc_cap) && (pool_q >= ONE_ITER) && soft_ok_q;
+  wire drr_win;
+
+  wire bnd_stop = dc_sc_bnd_clean || bnd_stopping || bnd_forced ||
+                  (!bnd_floor && !(bnd_extra_ok && drr_win));
+  wire bnd_grant = dc_sc_bnd_valid && !bnd_stop && !bnd_floor;
+
+  reg dec_valid_q;
+  reg [DSLOT_W-1:0] dec_dslot_q;
+  reg dec_stop_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_valid_q <= 1'b0;
+      dec_dslot_q <= {DSLOT_W{1'b0}};
+      dec_stop_q  <= 1'b0;
+    end else begin
+      dec_valid_q <= dc_sc_bnd_valid;
+      if (dc_sc_bnd_valid) begin
+        dec_dslot_q <= bnd_slot;
+        dec_stop_q  <= bnd_stop;
+      end
+    end
+  end
+
+  assign sc_dc_dec_valid = dec_valid_q;
+  assign sc_dc_dec_dslot = dec_dslot_q;
+  assign sc_dc_dec_stop  = dec_stop_q;
+
+  // deficit round robin among slots past the floor
+  reg [DEC_SLOTS-1:0] slot_pending;
+  wire [DEC_SLOTS*ONU_W-1:0] slot_onus;
+
+  genvar g;
+  generate
+    for (g = 0; g < DEC_SLOTS; g = g + 1) begin : g_slot
+      assign slot_onus[g*ONU_W+:ONU_W] = slot_onu_q[g];
+
+      always @(*) begin
+        slot_pending[g] = slot_running[g] && (slot_iters_q[g] >= rg_sc_floor);
+      end
+    end
+  endgenerate
+
+  nh_sc_drr #(
+      .ZMAX(ZMAX)
+  ) u_drr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rg_sc_quantum(rg_sc_quantum),
+      .slot_pending (slot_pending),
+      .slot_onus    (slot_onus),
+      .req_valid    (dc_sc_bnd_valid && !bnd_floor),
+      .req_onu      (slot_onu_q[bnd_slot]),
+      .req_win      (drr_win),
+      .req_grant    (bnd_grant)
+  );
+
+  // pool, in sixteenths of an iteration
+  wire [POOL_W-1:0] pool_admit = admit_go ? {{(POOL_W - 12) {1'b0}}, rg_sc_pool_credit} : {POOL_W{1'b0}};
+  wire [ITER_W-1:0] unused_floor = rg_sc_floor - dc_sc_bnd_iters;
+  wire [POOL_W-1:0] pool_return = (dc_sc_bnd_valid && dc_sc_bnd_clean && bnd_floor) ?
+      {{(POOL_W - ITER_W - 4) {1'b0}}, unused_floor, 4'b0000} : {POOL_W{1'b0}};
+  wire [POOL_W:0] pool_sum = {1'b0, pool_q} + {1'b0, pool_admit} + {1'b0, pool_return} -
+                             (bnd_grant ? ONE_ITER : 0);
+  wire [POOL_W:0] pool_ceiling = {1'b0, rg_sc_pool_max};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_q <= {POOL_W{1'b0}};
+    end else begin
+      pool_q <= (pool_sum > pool_ceiling) ? rg_sc_pool_max : pool_sum[POOL_W-1:0];
+    end
+  end
+
+  assign sc_rg_pool_level = pool_q;
+
+  // slot state
+  wire [DEC_SLOTS-1:0] bnd_hot = dc_sc_bnd_valid ? ({{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << bnd_slot) :
+                                                   {DEC_SLOTS{1'b0}};
+  wire [DEC_SLOTS-1:0] load_hot = admit_go ? ({{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << admit_dslot_q) :
+                                             {DEC_SLOTS{1'b0}};
+  integer k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_seen_q <= {DEC_SLOTS{1'b0}};
+      for (k = 0; k < DEC_SLOTS; k = k + 1) begin
+        slot_state_q[k] <= SLOT_FREE;
+        slot_timer_q[k] <= {TIMER_W{1'b0}};
+        slot_iters_q[k] <= {ITER_W{1'b0}};
+        slot_onu_q[k]   <= {ONU_W{1'b0}};
+        slot_tag_q[k]   <= {TAG_W{1'b0}};
+      end
+    end else begin
+      for (k = 0; k < DEC_SLOTS; k = k + 1) begin
+        if (slot_state_q[k] != SLOT_FREE && !dc_sc_slot_free[k]) slot_busy_seen_q[k] <= 1'b1;
+
+        case (slot_state_q[k])
+          SLOT_LOAD: begin
+            slot_timer_q[k] <= slot_timer_q[k] + 1'b1;
+            if (slot_timer_q[k] == LOAD_CYCLES - 1) slot_state_q[k] <= SLOT_RUN;
+          end
+          default: ;
+        endcase
+
+        // an aborted codeword is ended by the decoder without a boundary
+        if (slot_running[k] && gs_tag_aborted[slot_tag_q[k]]) slot_state_q[k] <= SLOT_STOP;
+
+        if (bnd_hot[k]) begin
+          slot_iters_q[k] <= dc_sc_bnd_iters;
+          if (bnd_stop) slot_state_q[k] <= SLOT_STOP;
+          else if (slot_state_q[k] == SLOT_LOAD) slot_state_q[k] <= SLOT_RUN;
+        end
+
+        if (slot_state_q[k] != SLOT_FREE && slot_busy_seen_q[k] && dc_sc_slot_free[k]) begin
+          slot_state_q[k] <= SLOT_FREE;
+          slot_busy_seen_q[k] <= 1'b0;
+        end
+
+        if (load_hot[k]) begin
+          slot_state_q[k] <= SLOT_LOAD;
+          slot_busy_seen_q[k] <= 1'b0;
+          slot_timer_q[k] <= {TIMER_W{1'b0}};
+          slot_iters_q[k] <= {ITER_W{1'b0}};
+          slot_onu_q[k] <= ig_sc_head_cwd[CWD_ONU_LSB+:ONU_W];
+          slot_tag_q[k] <= head_tag;
+        end
+      end
+    end
+  end
+
+endmodule

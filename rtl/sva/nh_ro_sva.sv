@@ -1,0 +1,262 @@
+// Checker of reorder and delivery, bound into nh_ro
+module nh_ro_sva (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         sc_ro_alloc_valid,
+    input wire [  4:0] sc_ro_alloc_pages,
+    input wire         ro_sc_desc_avail,
+    input wire [  5:0] ro_sc_next_desc,
+    input wire [  7:0] ro_sc_pages_free,
+    input wire         dc_ro_wr_valid,
+    input wire [  5:0] dc_ro_wr_desc,
+    input wire [  3:0] dc_ro_wr_page,
+    input wire         dc_ro_done_valid,
+    input wire [  5:0] dc_ro_done_desc,
+    input wire         out_tvalid,
+    input wire         out_tready,
+    input wire [127:0] out_tdata,
+    input wire [ 15:0] out_tkeep,
+    input wire         out_tlast,
+    input wire         out_tuser,
+    input wire         ro_gs_release_valid,
+    input wire [  6:0] ro_gs_release_tag,
+    input wire [ 47:0] desc_live_q,
+    input wire [ 47:0] desc_done_q,
+    input wire [ 47:0] desc_doomed_q,
+    input wire [ 47:0] desc_blocked_q,
+    input wire [ 47:0] desc_taken_q,
+    input wire         sel_take,
+    input wire [  5:0] sel_desc_q,
+    input wire         discard_take,
+    input wire [  5:0] discard_desc_q,
+    input wire         fin_valid_s1,
+    input wire [  5:0] fin_desc_s1,
+    input wire         commit_valid,
+    input wire [  6:0] commit_tag,
+    input wire [ 15:0] commit_next,
+    input wire         commit_last,
+    input wire         arec_take,
+    input wire [  6:0] arec_tag,
+    input wire [ 15:0] arec_index,
+    input wire         arec_last,
+    input wire         page_rd_valid,
+    input wire [143:0] page_free,
+    input wire         queue_push,
+    input wire         queue_full,
+    input wire [  1:0] buf_count
+);
+
+  localparam DESCS = 48;
+  localparam TAGS = 128;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // admission only against the advertised resources
+  alloc_within_resources :
+  assert property (sc_ro_alloc_valid |-> ro_sc_desc_avail && (ro_sc_pages_free >= {3'd0, sc_ro_alloc_pages}));
+
+  // page count of every descriptor, as reserved
+  reg [4:0] pages_of[0:DESCS-1];
+
+  always @(posedge clk) begin
+    if (sc_ro_alloc_valid) pages_of[ro_sc_next_desc] <= sc_ro_alloc_pages;
+  end
+
+  // decoder writes and completions
+  write_to_open_descriptor :
+  assert property (dc_ro_wr_valid |->
+                   desc_live_q[dc_ro_wr_desc] && !desc_done_q[dc_ro_wr_desc] &&
+                   ({1'b0, dc_ro_wr_page} < pages_of[dc_ro_wr_desc]));
+
+  one_completion_per_descriptor :
+  assert property (dc_ro_done_valid |-> desc_live_q[dc_ro_done_desc] && !desc_done_q[dc_ro_done_desc]);
+
+  freed_after_completion :
+  assert property (fin_valid_s1 |-> desc_live_q[fin_desc_s1] && desc_done_q[fin_desc_s1]);
+
+  // every page in use is covered by a reservation, so a page is never taken twice
+  reservation_covers_pages :
+  assert property ($countones(~page_free) + ro_sc_pages_free <= 144);
+
+  page_read_yields_to_write :
+  assert property (page_rd_valid |-> !dc_ro_wr_valid);
+
+  // delivery takes only complete, unblocked descriptors that are not discarded
+  take_is_deliverable :
+  assert property (sel_take |->
+                   desc_live_q[sel_desc_q] && desc_done_q[sel_desc_q] && !desc_doomed_q[sel_desc_q] &&
+                   !desc_blocked_q[sel_desc_q] && !desc_taken_q[sel_desc_q]);
+
+  discard_is_doomed :
+  assert property (discard_take |->
+                   desc_live_q[discard_desc_q] && desc_done_q[discard_desc_q] &&
+                   desc_doomed_q[discard_desc_q] && !desc_taken_q[discard_desc_q]);
+
+  queue_never_overflows :
+  assert property (queue_push |-> !queue_full);
+
+  buffers_bounded :
+  assert property (buf_count <= 2'd2);
+
+  // AXI4-Stream master rules
+  out_hold_while_stalled :
+  assert property (out_tvalid && !out_tready |=> out_tvalid && $stable(
+      out_tdata
+  ) && $stable(
+      out_tkeep
+  ) && $stable(
+      out_tlast
+  ) && $stable(
+      out_tuser
+  ) || !rst_n);
+
+  // packets: a record beat, its payload beats, tlast on the final one
+  reg in_packet_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet_q <= 1'b0;
+    end else if (out_tvalid && out_tready) begin
+      in_packet_q <= !out_tlast;
+    end
+  end
+
+  packet_starts_with_record :
+  assert property (out_tvalid && !in_packet_q |-> out_tuser);
+
+  record_only_at_packet_start :
+  assert property (out_tvalid && in_packet_q |-> !out_tuser);
+
+  // records of a tag in index order, and one release after its last record
+  reg [15:0] next_index_q[0:TAGS-1];
+  reg [TAGS-1:0] last_seen_q;
+  integer t;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_seen_q <= {TAGS{1'b0}};
+      for (t = 0; t < TAGS; t = t + 1) next_index_q[t] <= 16'd0;
+    end else begin
+      if (ro_gs_release_valid) begin
+        next_index_q[ro_gs_release_tag] <= 16'd0;
+        last_seen_q[ro_gs_release_tag]  <= 1'b0;
+      end
+      if (commit_valid) begin
+        next_index_q[commit_tag] <= commit_next;
+        if (commit_last) last_seen_q[commit_tag] <= 1'b1;
+      end
+      if (arec_take) begin
+        next_index_q[arec_tag] <= arec_index + 16'd1;
+        if (arec_last) last_seen_q[arec_tag] <= 1'b1;
+      end
+    end
+  end
+
+  normal_record_in_order :
+  assert property (commit_valid |-> commit_next == next_index_q[commit_tag] + 16'd1);
+
+  aborted_record_in_order :
+  assert property (arec_take |-> arec_index == next_index_q[arec_tag]);
+
+  no_record_after_last :
+  assert property (commit_valid |-> !last_seen_q[commit_tag]);
+
+  no_aborted_record_after_last :
+  assert property (arec_take |-> !last_seen_q[arec_tag]);
+
+  release_after_last_record :
+  assert property (ro_gs_release_valid |-> last_seen_q[ro_gs_release_tag]);
+
+endmodule
+
+bind nh_ro nh_ro_sva u_ro_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .sc_ro_alloc_valid  (sc_ro_alloc_valid),
+    .sc_ro_alloc_pages  (sc_ro_alloc_pages),
+    .ro_sc_desc_avail   (ro_sc_desc_avail),
+    .ro_sc_next_desc    (ro_sc_next_desc),
+    .ro_sc_pages_free   (ro_sc_pages_free),
+    .dc_ro_wr_valid     (dc_ro_wr_valid),
+    .dc_ro_wr_desc      (dc_ro_wr_desc),
+    .dc_ro_wr_page      (dc_ro_wr_page),
+    .dc_ro_done_valid   (dc_ro_done_valid),
+    .dc_ro_done_desc    (dc_ro_done_desc),
+    .out_tvalid         (out_tvalid),
+    .out_tready         (out_tready),
+    .out_tdata          (out_tdata),
+    .out_tkeep          (out_tkeep),
+    .out_tlast          (out_tlast),
+    .out_tuser          (out_tuser),
+    .ro_gs_release_valid(ro_gs_release_valid),
+    .ro_gs_release_tag  (ro_gs_release_tag),
+    .desc_live_q        (desc_live_q),
+    .desc_done_q        (desc_done_q),
+    .desc_doomed_q      (desc_doomed_q),
+    .desc_blocked_q     (desc_blocked_q),
+    .desc_taken_q       (desc_taken_q),
+    .sel_take           (sel_take),
+    .sel_desc_q         (sel_desc_q),
+    .discard_take       (discard_take),
+    .discard_desc_q     (discard_desc_q),
+    .fin_valid_s1       (fin_valid_s1),
+    .fin_desc_s1        (fin_desc_s1),
+    .commit_valid       (commit_valid),
+    .commit_tag         (commit_tag),
+    .commit_next        (commit_next),
+    .commit_last        (rec_rd_last),
+    .arec_take          (arec_take),
+    .arec_tag           (arec_tag),
+    .arec_index         (arec_index),
+    .arec_last          (arec_last),
+    .page_rd_valid      (page_rd_valid),
+    .page_free          (u_pages.page_free_q),
+    .queue_push         (u_feed.f1_valid_q),
+    .queue_full         (u_feed.queue_full),
+    .buf_count          (u_out.buf_count_q)
+);
+
+// Checker of the reorder page memory, bound into nh_ro_pages
+module nh_ro_pages_sva (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         dc_ro_wr_valid,
+    input wire         next_found_q,
+    input wire [  7:0] next_page_q,
+    input wire [143:0] page_free_q,
+    input wire [143:0] page_returned,
+    input wire         map_rd_valid,
+    input wire [143:0] page_match,
+    input wire         match_found
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); write_takes_free_page :
+  assert property (dc_ro_wr_valid |-> next_found_q && page_free_q[next_page_q]);
+
+  // a delivered page was written exactly once
+  lookup_finds_one_page :
+  assert property (map_rd_valid |-> match_found && $onehot(page_match));
+
+  returned_pages_were_taken :
+  assert property ((page_returned & page_free_q) == 144'd0);
+
+endmodule
+
+bind nh_ro_pages nh_ro_pages_sva u_pages_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dc_ro_wr_valid(dc_ro_wr_valid),
+    .next_found_q  (next_found_q),
+    .next_page_q   (next_page_q),
+    .page_free_q   (page_free_q),
+    .page_returned (page_returned),
+    .map_rd_valid  (map_rd_valid),
+    .page_match    (page_match),
+    .match_found   (match_found)
+);

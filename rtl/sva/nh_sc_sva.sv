@@ -1,0 +1,105 @@
+// Checker of the iteration scheduler, bound into nh_sc
+module nh_sc_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        sc_ig_admit,
+    input wire        sc_dc_load_valid,
+    input wire        sc_ro_alloc_valid,
+    input wire [ 1:0] sc_dc_load_dslot,
+    input wire [ 3:0] dc_sc_slot_free,
+    input wire        ro_sc_desc_avail,
+    input wire [ 7:0] ro_sc_pages_free,
+    input wire [ 4:0] sc_ro_alloc_pages,
+    input wire        dc_sc_bnd_valid,
+    input wire [ 1:0] dc_sc_bnd_dslot,
+    input wire [ 5:0] dc_sc_bnd_iters,
+    input wire        dc_sc_bnd_clean,
+    input wire        sc_dc_dec_valid,
+    input wire [ 1:0] sc_dc_dec_dslot,
+    input wire        sc_dc_dec_stop,
+    input wire [ 5:0] rg_sc_floor,
+    input wire [ 5:0] rg_sc_cap,
+    input wire [15:0] rg_sc_pool_max,
+    input wire [15:0] sc_rg_pool_level,
+    input wire        bnd_grant,
+    input wire        bnd_forced,
+    input wire        bnd_stopping,
+    input wire        soft_ok_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // admission
+  admission_pulses_agree :
+  assert property (sc_ig_admit == sc_dc_load_valid && sc_ig_admit == sc_ro_alloc_valid);
+
+  admission_every_other_cycle :
+  assert property (sc_ig_admit |=> !sc_ig_admit);
+
+  admission_within_resources :
+  assert property (sc_ig_admit |->
+                   dc_sc_slot_free[sc_dc_load_dslot] && ro_sc_desc_avail &&
+                   ({3'd0, sc_ro_alloc_pages} <= ro_sc_pages_free));
+
+  // every boundary is answered in the next cycle, and only then
+  decision_follows_boundary :
+  assert property (dc_sc_bnd_valid |=> sc_dc_dec_valid && sc_dc_dec_dslot == $past(
+      dc_sc_bnd_dslot
+  ));
+
+  decision_only_after_boundary :
+  assert property (!dc_sc_bnd_valid |=> !sc_dc_dec_valid);
+
+  // iteration rules
+  clean_stops :
+  assert property (dc_sc_bnd_valid && dc_sc_bnd_clean |=> sc_dc_dec_stop);
+
+  floor_continues :
+  assert property (dc_sc_bnd_valid && !dc_sc_bnd_clean && (dc_sc_bnd_iters < rg_sc_floor) &&
+                   !bnd_forced && !bnd_stopping |=> !sc_dc_dec_stop);
+
+  cap_stops :
+  assert property (dc_sc_bnd_valid && (dc_sc_bnd_iters >= rg_sc_cap) &&
+                   (dc_sc_bnd_iters >= rg_sc_floor) |=> sc_dc_dec_stop);
+
+  extra_needs_pool_and_soft_mark :
+  assert property (bnd_grant |-> (sc_rg_pool_level >= 16'd16) && soft_ok_q &&
+                   (dc_sc_bnd_iters < rg_sc_cap));
+
+  pool_within_maximum :
+  assert property ((sc_rg_pool_level <= rg_sc_pool_max) || (rg_sc_pool_max != $past(
+      rg_sc_pool_max
+  )));
+
+endmodule
+
+bind nh_sc nh_sc_sva u_sc_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .sc_ig_admit      (sc_ig_admit),
+    .sc_dc_load_valid (sc_dc_load_valid),
+    .sc_ro_alloc_valid(sc_ro_alloc_valid),
+    .sc_dc_load_dslot (sc_dc_load_dslot),
+    .dc_sc_slot_free  (dc_sc_slot_free),
+    .ro_sc_desc_avail (ro_sc_desc_avail),
+    .ro_sc_pages_free (ro_sc_pages_free),
+    .sc_ro_alloc_pages(sc_ro_alloc_pages),
+    .dc_sc_bnd_valid  (dc_sc_bnd_valid),
+    .dc_sc_bnd_dslot  (dc_sc_bnd_dslot),
+    .dc_sc_bnd_iters  (dc_sc_bnd_iters),
+    .dc_sc_bnd_clean  (dc_sc_bnd_clean),
+    .sc_dc_dec_valid  (sc_dc_dec_valid),
+    .sc_dc_dec_dslot  (sc_dc_dec_dslot),
+    .sc_dc_dec_stop   (sc_dc_dec_stop),
+    .rg_sc_floor      (rg_sc_floor),
+    .rg_sc_cap        (rg_sc_cap),
+    .rg_sc_pool_max   (rg_sc_pool_max),
+    .sc_rg_pool_level (sc_rg_pool_level),
+    .bnd_grant        (bnd_grant),
+    .bnd_forced       (bnd_forced),
+    .bnd_stopping     (bnd_stopping),
+    .soft_ok_q        (soft_ok_q)
+);
