@@ -1,0 +1,72 @@
+# OpenROAD flow configuration for Niihau-FEC and its units
+
+DESIGN_NAME ?= nh_top
+ZMAX ?= 64
+
+export DESIGN_NAME
+export DESIGN_NICKNAME = $(DESIGN_NAME)_z$(ZMAX)
+export PLATFORM = asap7
+
+NH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+NH_RTL := $(NH_ROOT)/rtl
+
+# source lists
+# An entry is relative to the list that names it, as with -F, so a unit list
+# included from nh_top.f names its files relative to rtl/.
+nh_list = $(if $(1),$(if $(wildcard $(1)),,$(error missing source list $(1))) \
+    $(foreach entry,$(shell awk '$$1 == "-F" { print "@" $$2 } \
+    $$1 ~ /\.s?v$$/ { print $$1 }' $(1)),$(if $(filter @%,$(entry)), \
+    $(call nh_list,$(dir $(1))$(patsubst @%,%,$(entry))), \
+    $(abspath $(dir $(1))$(entry)))))
+
+NH_UNIT := $(word 2,$(subst _, ,$(DESIGN_NAME)))
+NH_COMMON := $(shell awk '$$1 ~ /\.s?v$$/ { print $$1 }' $(NH_RTL)/nh_top.f)
+NH_COMMON := $(filter $(NH_RTL)/common/%,$(abspath $(addprefix $(NH_RTL)/,$(NH_COMMON))))
+
+ifeq ($(DESIGN_NAME),nh_top)
+  NH_SOURCES := $(call nh_list,$(NH_RTL)/nh_top.f)
+else ifneq ($(wildcard $(NH_RTL)/nh_$(NH_UNIT).f),)
+  NH_SOURCES := $(NH_COMMON) $(call nh_list,$(NH_RTL)/nh_$(NH_UNIT).f)
+else
+  $(error no source list rtl/nh_$(NH_UNIT).f for $(DESIGN_NAME))
+endif
+
+# Macro models stay out of synthesis, because the flow takes those cells
+# from the macro Liberty files and black-boxes them.
+NH_SOURCES := $(sort $(filter-out $(NH_RTL)/macros/%,$(NH_SOURCES)))
+NH_MISSING := $(filter-out $(wildcard $(NH_SOURCES)),$(NH_SOURCES))
+ifneq ($(NH_MISSING),)
+  $(error missing sources: $(NH_MISSING))
+endif
+
+export VERILOG_FILES = $(NH_SOURCES)
+export VERILOG_INCLUDE_DIRS = $(NH_RTL)/include
+export VERILOG_TOP_PARAMS = ZMAX $(ZMAX)
+export SDC_FILE = $(NH_ROOT)/syn/nh_top.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# An empty adder map skips the full-adder extraction, so adders are mapped
+# as plain gates.
+export ADDER_MAP_FILE =
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# memory macros
+NH_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
