@@ -66,6 +66,10 @@ Units
 Conventions
 -----------
 
+Each unit's file list ``rtl/nh_<unit>.f`` names only that unit's files, with
+paths relative to ``rtl/``. ``rtl/nh_top.f`` adds the include folder, the RAM
+wrappers and the macro models once and reads the unit lists with ``-F``.
+
 Every module includes ``nh_defs.vh`` after its ``ZMAX`` parameter and takes its
 widths and field positions from there. Signals between units are named
 ``<source>_<destination>_<name>``, or ``<source>_<name>`` when several units
@@ -173,8 +177,11 @@ free (``dc_sc_slot_free``), reorder has a descriptor (``ro_sc_desc_avail``)
 and at least ``ceil((K - s) / PAGE_BITS)`` free pages. In one cycle it pulses
 ``sc_ig_admit``, ``sc_dc_load_valid`` (decoder slot, ingest slot, descriptor,
 ``ro_sc_next_desc``) and ``sc_ro_alloc_valid`` (descriptor fields and page
-count). Ingest and reorder update their outputs at the end of that cycle, so
-the scheduler admits at most once every two cycles. An admitted ingest slot is
+count). The scheduler decides in one cycle and pulses in the next, passing
+``ig_sc_head_cwd`` and ``ro_sc_next_desc`` through in the pulse cycle, and drops
+the pulse if the head changed in between. Ingest and reorder update their
+outputs at the end of the pulse cycle, so the scheduler admits at most once every
+two cycles. An admitted ingest slot is
 freed only by ``dc_ig_release``, never by an abort.
 
 The decoder reads ingest with ``dc_ig_rd_*`` (slot and RAM word) and receives
@@ -276,6 +283,14 @@ decoder slots that are already stopping, draining, unloading or loading,
 because each of them frees an ingest slot within one drain and load. Without
 that correction a second and third clean codeword would be stopped during the
 20 cycles in which the first stop has not yet lowered the level.
+
+The deficit round robin keeps, for each ONU with a slot past the floor, a
+deficit in iterations. A request wins if its ONU's deficit is above 0, or if no
+other asking ONU has any deficit left, in which case all of them are first
+refilled by ``SC_QUANTUM``. A grant takes 1 from the deficit, and an ONU's deficit
+is dropped once it has no slot past the floor. The soft and high marks use the
+ingest level of the previous cycle. A slot counts as loading for 20 cycles
+after its load command.
 
 The decoder delivers one floor codeword per 101 cycles at the 12-row code and
 ``ZMAX=256`` (four slots of 8 iterations of 48 cycles plus about 20 cycles of

@@ -445,8 +445,11 @@ Register map
 ------------
 
 All registers are 32 bits wide. Reserved bits read as 0 and ignore writes.
-Reads take at least one wait state and writes none, except where the code table
-window says otherwise. ``pslverr`` is set for an unmapped address, a write to a
+Reads take at least one wait state and writes none, except writes to the code
+table window and to the per-ONU counters. A per-ONU counter is a read-modify-write
+of a RAM, so its reads and writes wait while an update is in progress, and every
+per-ONU access waits during the 256 cycles after reset in which the RAM is
+cleared. ``pslverr`` is set for an unmapped address, a write to a
 read-only register, a write of a value out of range, and a refused code table
 command. A refused write changes nothing. Writing a counter clears it to 0,
 whatever the data.
@@ -642,7 +645,11 @@ write one to clear, and RC a counter that a write clears. Counters are 32 bits
 and saturate at their maximum. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE``
 is not zero, and a status bit is set by its event whether or not it is enabled.
 
-Range checks on writes: ``SC_FLOOR``, ``SC_CAP`` and ``SC_QUANTUM`` refuse 0.
+Range checks on writes look at the register's field bits only:
+``SC_FLOOR``, ``SC_CAP`` and ``SC_QUANTUM`` refuse a value whose bits 5:0 are
+0. A W1C write that meets the event of the same bit leaves the bit set. The
+per-ONU counters take one update every two cycles, with a queue of 16, which is
+far above the record rate.
 ``FRAME_NEXT`` and the profile shadows accept any value, because a profile is
 checked when a grant uses it.
 

@@ -1,0 +1,153 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had not written it.
+They worked concrete cases through it and reported only faults they could show.
+A second reading of the plan against the requirements added four cases (R1 to
+R4). The table keeps each failing case, its severity, the fix that is now in
+the design, and the test or run that covers it. The status column says whether
+that test or run exists and passes in this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 7 28 17 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - 1
+     - Codeword 4 of a burst is loaded into the decoder slot that codeword 0
+       used. Both carry the same tag, so codeword 4 starts from codeword 0's
+       final check messages. Rows above a smaller code's ``M_b`` keep stale
+       entries too.
+     - High
+     - Old messages read as zero during a codeword's first iteration, under a
+       per-slot flag set at load. The tag stays for an assertion.
+     - ``test_long_burst``; decoder unit test of an ``M_b = 4`` code after an
+       ``M_b = 12`` code
+     - see README
+   * - 2
+     - Back-to-back two-codeword bursts bring a codeword every 72 to 88 cycles,
+       which sustains only 5.6 to 6.9 iterations, so the high-water mark stops
+       codewords below the floor.
+     - High
+     - The one-row-per-cycle decoder is kept. Capacity is stated per codeword,
+       the high-water mark protects the line, and the line-rate figure is
+       measured on a mix with short bursts.
+     - Line-rate run at full size; short-burst stress run
+     - not built
+   * - 3
+     - The codeword count was taken at acceptance but the profile at window
+       open, so a rewrite in between made ingest cut ten codewords against a
+       count of eight. A code reload in between did the same.
+     - High
+     - The burst table entry takes a snapshot of profile and code parameters
+       at acceptance, and the burst holds a use of its code slot until its last
+       record leaves.
+     - ``test_profile_rewrite``; refused open of a used code slot
+     - see README
+   * - 4
+     - A line word crosses a RAM word of a single-port slot memory with no
+       write mask, so two accesses are needed in one cycle.
+     - High
+     - Two assembly registers, one per filling codeword, and whole-word writes.
+       A RAM word holds more than 144 LLRs.
+     - ``test_lane_offsets``
+     - see README
+   * - 5
+     - An abort lands while a codeword's packet is on the output, so the
+       codeword gets a normal and an aborted record, or its packet is cut
+       without ``tlast``.
+     - High
+     - A codeword whose record beat has left counts as delivered and its
+       packet completes.
+     - Collision timed into payload beats with sink backpressure
+     - not built
+   * - 6
+     - The frame counter is never aligned to the MAC's frame numbers, so after
+       a reset one ONU's payload can be delivered as another's.
+     - High
+     - Firmware writes the coming frame number, loaded at the next frame
+       start, and the grant port stays closed until then.
+     - ``test_reset_midtraffic``
+     - see README
+   * - 7
+     - With the sink stalled, aborted bursts hold every burst table entry and
+       later bursts have nowhere to keep their records.
+     - High
+     - Entries are allocated at acceptance and ``grant_tready`` falls while
+       none is free. A grant held back is late and still gets its records.
+     - Long sink stall under short bursts
+     - not built
+   * - 8
+     - The message memory needs a read and a write every cycle, but the large
+       macros have one port.
+     - High
+     - One single-port bank per decoder slot. The read and the write of a
+       cycle always belong to different slots.
+     - Assertion in the decoder checker; synthesis maps the banks to
+       single-port macros
+     - see README
+   * - 9
+     - Fixed full-size reorder entries overflow ingest while a slow first
+       codeword holds back its burst.
+     - High
+     - Descriptor pool and paged payload memory reserved by size at
+       admission.
+     - Slow first codeword with short bursts at full rate
+     - not built
+   * - 10
+     - The 64-input two-minimum tree takes about 2.6 ns at the slow corner,
+       so a one-stage check node fails setup at 360 MHz.
+     - Medium
+     - Stages re-partitioned with three tree levels in each of two stages, and
+       the old message read two cycles ahead.
+     - Synthesis and timing of the decoder loop
+     - not run
+   * - 11
+     - The decoder is far past one layout run and at the limit of flat
+       synthesis.
+     - Medium
+     - Replicated column slices and check-node groups, hierarchical synthesis
+       and per-unit layout.
+     - ``make synth`` at full size
+     - not run
+   * - R1
+     - After more than eight idle frames, a grant for frame 12 following one
+       for frame 2 looks six frames early and is rejected, and so is every
+       later grant.
+     - High
+     - The order check applies only while the predecessor has not opened.
+       Otherwise a start in the past is accepted and becomes late. A grant can
+       be placed up to seven frames ahead.
+     - ``test_idle_frames``
+     - see README
+   * - R2
+     - With ``ZMAX=64``, ``Z = 32``, ``p = 0`` and ``s = 214`` one input word
+       ends RAM word 5, completes word 6 and starts word 7, so two writes are
+       due in one cycle for one single-port memory.
+     - High
+     - A one-word write buffer per filling codeword and an overhang sized for
+       an input word that touches three RAM words.
+     - ``test_shorten_gap`` sweeps the gap over every alignment
+     - see README
+   * - R3
+     - A grant accepted between the two writes of a 64-bit delimiter takes
+       half of each, so its burst is missed.
+     - High
+     - Profile writes go to shadow registers, and a commit copies the whole
+       profile to the active set in one cycle.
+     - ``test_profile_rewrite``
+     - see README
+   * - R4
+     - The high-water mark stops the slot with the most iterations, but the
+       level stays high for about 20 cycles until that slot has drained and
+       loaded, so clean codewords in other slots are stopped too.
+     - Medium
+     - Decoder slots already stopping, draining, unloading or loading are
+       subtracted from the ingest level before another slot is chosen.
+     - High-water test with noisy codewords in all four slots
+     - not built
