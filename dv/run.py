@@ -84,8 +84,8 @@ def expand(file_list, sources=None, incdirs=None):
 
 
 def verilator_args(incdirs=()):
-    args = ["-j", str(BUILD_JOBS), "--assert", "--x-initial", "unique", "--x-assign", "unique",
-            "-Wno-fatal"]
+    args = ["-j", str(BUILD_JOBS), "--output-groups", "0", "--assert", "--x-initial", "unique",
+            "--x-assign", "unique", "-Wno-fatal"]
     args += [f"+incdir+{d}" for d in incdirs]
     waivers = RTL / "lint" / "nh_waivers.vlt"
     if waivers.exists():
@@ -108,6 +108,10 @@ def make_runner():
             verilate = cmds[0]
             at = verilate.index("--public-flat-rw")
             verilate[at:at + 1] = ["--public-depth", "1"]
+
+            # The decoder's C++ takes over an hour at the default -Os, so the
+            # model is compiled file by file at -O1.
+            cmds[1] += ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
             # Verilating the decoder takes many minutes, so an unchanged build is reused.
             stamp = self.build_dir / "build.stamp"

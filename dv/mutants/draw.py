@@ -50,7 +50,7 @@ CONTROL = re.compile(
     r"\b(if|case)\b|valid|ready|state|busy|free|open|search|abort|admit|release|"
     r"stop|done|last|first|ptr|level|armed|synced|pending|_en\b|req|ack|err|full|empty"
 )
-SKIP = re.compile(r"^\s*(//|input|output|wire\s*\[|localparam|parameter|`|module|endmodule|\.|\)|genvar)")
+SKIP = re.compile(r"^\s*(//|input|output|wire\s*\[|localparam|parameter|`|module|endmodule|\.|\)|genvar|for \()")
 
 
 def is_nonblocking(line, col):
@@ -70,6 +70,10 @@ def fault_for(line):
                 continue
             if old == "!" and code[col : col + 2] == "!=":
                 col = code.find(old, col + 2)
+                continue
+            # a replication count only sizes zero padding
+            if code.rfind("{(", 0, col) > code.rfind(")", 0, col):
+                col = code.find(old, col + 1)
                 continue
             return old, new, line[:col] + new + line[col + len(old) :]
     return None

@@ -62,8 +62,9 @@ async def test_registers(dut):
             failures.append(text)
 
     zlog = ZMAX.bit_length() - 1
+    # FRAME_NOW follows the live word counter, so it has no fixed value here
     resets = {rm.ID: rm.ID_VALUE, rm.CONFIG: zlog | (0x80 << 8), rm.STATUS: 0, rm.FRAME_NEXT: 0,
-              rm.FRAME_NOW: 0, rm.IRQ_STATUS: 0, rm.IRQ_ENABLE: 0, rm.CNT_REJECT: 0, rm.CNT_LATE: 0,
+              rm.IRQ_STATUS: 0, rm.IRQ_ENABLE: 0, rm.CNT_REJECT: 0, rm.CNT_LATE: 0,
               rm.CNT_COLLISION: 0, rm.CNT_OVERFLOW: 0, rm.CNT_MISS: 0, rm.CNT_CT_REFUSED: 0,
               rm.SC_FLOOR: 8, rm.SC_CAP: 16, rm.SC_POOL_CREDIT: 22, rm.SC_POOL_MAX: 1024,
               rm.SC_SOFT_MARK: 3, rm.SC_HIGH_MARK: 4, rm.SC_QUANTUM: 1, rm.SC_POOL_LEVEL: 0,
@@ -82,10 +83,11 @@ async def test_registers(dut):
     for addr in (0x008, 0x028, 0x048, 0x0A0, 0x300, 0x408, 0x600, 0x900, 0x100C, 0x1FFC):
         await fw.read(addr, expect_err=True)
         await fw.write(addr, 0x5A5A5A5A, expect_err=True)
-    for addr in (rm.ID, rm.CONFIG, rm.STATUS, rm.FRAME_NOW, rm.CT_STATUS, rm.SC_POOL_LEVEL):
+    for addr in (rm.ID, rm.CONFIG, rm.STATUS, rm.CT_STATUS, rm.SC_POOL_LEVEL):
         before = await fw.read(addr)
         await fw.write(addr, 0xFFFFFFFF, expect_err=True)
         expect(await fw.read(addr) == before, f"read-only {addr:#06x} changed by a write")
+    await fw.write(rm.FRAME_NOW, 0xFFFFFFFF, expect_err=True)
 
     # read-write fields
     fields = {rm.IRQ_ENABLE: 0x3F, rm.SC_POOL_CREDIT: 0xFFF, rm.SC_POOL_MAX: 0xFFFF,
@@ -154,7 +156,8 @@ async def test_registers(dut):
     await write_rows(code.m_b)
     await fw.write(rm.CT_CMD, rm.ct_cmd(rm.CT_COMMIT, 0))
     expect((await fw.read(rm.CT_STATUS)) & 0xF == 0x1, "slot 0 not valid after a good commit")
-    expect(await fw.read(rm.CNT_CT_REFUSED) == 5, "CNT_CT_REFUSED after five refused commands")
+    # the refused CT_GEOM write counts as well
+    expect(await fw.read(rm.CNT_CT_REFUSED) == 6, "CNT_CT_REFUSED after six refused commands")
 
     # grant port closed until the frame counter is loaded
     expect(read_int(dut.grant_tready) == 0, "grant_tready high before the frame load")

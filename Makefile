@@ -1,0 +1,90 @@
+# Niihau-FEC build: lint, elaboration and tests
+
+ZMAX ?= 64
+TESTS ?=
+SEED ?= 1
+ONUS ?= 32
+NOISY ?= 4
+
+PYTHON ?= python3
+VENV ?= build/venv
+VENV_STAMP := $(VENV)/.installed
+PIP_PACKAGES := cocotb==2.1.0 cocotb-coverage==2.0 galois numpy pytest
+
+LINT_ZMAX := 64 256
+ELAB_ZMAX ?= 64
+BUILD := build
+TOP := nh_top
+RTL_F := rtl/nh_top.f
+SVA_F := rtl/nh_sva.f
+WAIVERS := rtl/lint/nh_waivers.vlt
+
+# Verilator reads the whole top in over half an hour, almost all of it the
+# decoder's top level, so it lints every unit on its own and the decoder as
+# its sub-units. slang reads the whole top, which covers the wiring.
+LINT_UNITS := nh_gs nh_co nh_ig nh_ct nh_sc nh_ro nh_rg
+LINT_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_ctl nh_dc_load nh_dc_unload nh_dc_msg
+LINT_COMMON := +incdir+rtl/include rtl/common/*.v rtl/macros/*.v
+
+# Yosys's abc hangs with a long TMPDIR
+export TMPDIR := /tmp
+
+VERILATOR_LINT := verilator --lint-only -Wall $(WAIVERS)
+SLANG_LINT := slang -Wextra -Werror --top $(TOP)
+
+.PHONY: all lint elab test venv clean
+
+all: lint test elab
+
+# lint
+LINT_TARGETS := $(foreach z,$(LINT_ZMAX),lint-slang-$(z) \
+  $(foreach u,$(LINT_UNITS) $(LINT_DC_PARTS),lint-$(u)-$(z)))
+
+lint: $(LINT_TARGETS)
+
+lint-slang-%:
+	$(SLANG_LINT) -G ZMAX=$* -F $(RTL_F) -F $(SVA_F)
+
+$(foreach z,$(LINT_ZMAX),$(foreach u,$(LINT_UNITS),lint-$(u)-$(z))): lint-%:
+	$(VERILATOR_LINT) --top-module $(word 1,$(subst -, ,$*)) -GZMAX=$(lastword $(subst -, ,$*)) \
+	  $(LINT_COMMON) -F rtl/$(word 1,$(subst -, ,$*)).f rtl/sva/$(word 1,$(subst -, ,$*))_sva.sv
+
+$(foreach z,$(LINT_ZMAX),$(foreach u,$(LINT_DC_PARTS),lint-$(u)-$(z))): lint-%:
+	$(VERILATOR_LINT) --top-module $(word 1,$(subst -, ,$*)) -GZMAX=$(lastword $(subst -, ,$*)) \
+	  $(LINT_COMMON) -F rtl/nh_dc.f -F rtl/nh_ct.f
+
+# The full top through Verilator, outside CI because of its run time
+lint-full:
+	$(VERILATOR_LINT) --top-module $(TOP) -GZMAX=64 -F $(RTL_F) -F $(SVA_F)
+
+# elaboration
+# read_slang flattens the design, so check also sees loops that cross module
+# boundaries. Latches are searched for after proc, and check fails on
+# undriven or multiply driven nets and on combinational loops.
+ELAB_LOG = $(BUILD)/elab/elab_z$(ELAB_ZMAX).log
+ELAB_SCRIPT = read_slang -G ZMAX=$(ELAB_ZMAX) --top $(TOP) -F $(RTL_F);
+ELAB_SCRIPT += hierarchy -check -top $(TOP);
+ELAB_SCRIPT += proc;
+ELAB_SCRIPT += select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr;
+ELAB_SCRIPT += opt_clean;
+ELAB_SCRIPT += check -assert
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(ELAB_LOG) -p '$(ELAB_SCRIPT)'
+
+# tests
+test: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --tests "$(TESTS)" --zmax $(ZMAX) --seed $(SEED) \
+	  --onus $(ONUS) --noisy $(NOISY)
+
+# Python environment
+venv: $(VENV_STAMP)
+
+$(VENV_STAMP):
+	$(PYTHON) -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --no-cache-dir $(PIP_PACKAGES)
+	touch $@
+
+clean:
+	rm -rf $(BUILD)/elab $(BUILD)/sim_zmax*
