@@ -2,12 +2,14 @@
 """Build nh_top with Verilator and run the top-level and unit tests."""
 
 import argparse
+import copy
 import hashlib
 import os
 import re
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -44,6 +46,8 @@ def parse_args():
     ap.add_argument("--onus", type=int, default=32)
     ap.add_argument("--noisy", type=int, default=4)
     ap.add_argument("--full", action="store_true", help="full-length delineation run of the correlator unit")
+    ap.add_argument("--jobs", type=int, default=int(os.environ.get("NH_JOBS", "1")),
+                    help="top-level simulator processes at a time")
     return ap.parse_args()
 
 
@@ -179,21 +183,39 @@ def run_top(names, args, seed_plusargs, outcome):
         return
     print(f"build of nh_top at ZMAX={args.zmax}: {time.time() - start:.0f} s")
 
-    test_dir = build_dir / f"run_seed{args.seed}"
-    xml = test_dir / "results.xml"
     env = {"NH_SEED": str(args.seed), "NH_ONUS": str(args.onus), "NH_NOISY": str(args.noisy),
            "NH_ZMAX": str(args.zmax), "COCOTB_LOG_LEVEL": os.environ.get("COCOTB_LOG_LEVEL", "INFO")}
-    start = time.time()
-    try:
-        runner.test(test_module=TOP_MODULE, hdl_toplevel="nh_top", testcase=names, seed=args.seed,
-                    plusargs=seed_plusargs, extra_env=env, build_dir=build_dir, test_dir=test_dir,
-                    results_xml=str(xml), log_file=test_dir / "sim.log")
-    except (RuntimeError, SystemExit) as exc:
-        print(f"simulation ended abnormally: {exc}")
-    print(f"simulation of {len(names)} tests: {time.time() - start:.0f} s (log {test_dir.relative_to(ROOT)}/sim.log)")
-    found = {name: (ok, msg) for name, ok, msg in results(xml)}
-    for name in names:
+
+    # one simulator process and folder per test, so that tests can run side by side
+    def simulate(name):
+        test_dir = build_dir / f"run_seed{args.seed}" / name
+        test_dir.mkdir(parents=True, exist_ok=True)
+        xml = test_dir / "results.xml"
+        xml.unlink(missing_ok=True)
+        start = time.time()
+        note = ""
+        try:
+            copy.copy(runner).test(test_module=TOP_MODULE, hdl_toplevel="nh_top", testcase=[name],
+                                   seed=args.seed, plusargs=seed_plusargs, extra_env=env,
+                                   build_dir=build_dir, test_dir=test_dir, results_xml=str(xml),
+                                   log_file=test_dir / "sim.log")
+        except (RuntimeError, SystemExit) as exc:
+            note = f" (simulation ended abnormally: {exc})"
+        took = time.time() - start
+        print(f"{name}: {took:.0f} s{note}, log {test_dir.relative_to(ROOT)}/sim.log", flush=True)
+        found = {case: (ok, msg) for case, ok, msg in results(xml)}
         ok, msg = found.get(name, (False, "no result (simulation crashed or test not found)"))
+        if note:
+            ok, msg = False, (msg + note).strip()
+        return name, ok, msg, took
+
+    start = time.time()
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        done = list(pool.map(simulate, names))
+    total = sum(took for *_, took in done)
+    print(f"simulation of {len(names)} tests: {time.time() - start:.0f} s wall, {total:.0f} s summed "
+          f"over {max(1, args.jobs)} processes")
+    for name, ok, msg, _ in done:
         outcome.append((name, ok, msg))
 
 

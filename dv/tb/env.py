@@ -95,6 +95,7 @@ class BurstPlan:
     lock: int
     open_word: int
     last_word: int
+    delim_errors: int = 0
 
 
 class Env:
@@ -153,7 +154,8 @@ class Env:
         dut = self.dut
         dut.rst_n.value = 0
         dut.out_tready.value = 0
-        Clock(dut.clk, PERIOD_PS, unit="ps").start()
+        # The clock starts low so that rst_n is low before the first rising edge.
+        Clock(dut.clk, PERIOD_PS, unit="ps").start(start_high=False)
         cocotb.start_soon(self.engine.run())
         await self.release(reset_cycles)
 
@@ -267,9 +269,17 @@ class Env:
         """
         image = build_burst(self.rng, code, puncture, shorten, words, delim, preamble_bits,
                             ebn0_db, magnitude)
+        lo = image.preamble_bits
         if corrupt:
-            lo = image.preamble_bits
             image.llr[lo:lo + delim.length] = -image.llr[lo:lo + delim.length].clip(-7, 7)
+
+        # Channel noise can push the delimiter past the profile's max_err, most
+        # often on the short delimiters with a tight threshold, so we plan such a
+        # burst as a miss instead of expecting it to lock.
+        received = (image.llr[lo:lo + delim.length] < 0).astype(np.uint8)
+        errors = int(np.count_nonzero(received != delim.bits()))
+        prof = self.fw.profiles.get(profile)
+        locks = not corrupt and (prof is None or errors <= prof.max_err)
         line = self.epoch.line
         previous = self.epoch.plans[-1] if self.epoch.plans else None
         ahead = self.pma.next_word + self.lead_words() + lead_words
@@ -291,6 +301,9 @@ class Env:
                 open_word = max(open_word, previous.last_word + 1)
         if open_word > lock_word or lock_word >= open_word + window:
             raise StimulusError(f"no window of {window} words from word {open_word} holds bit {lock}")
+        if self.frames_ahead(open_word) > 7:
+            raise StimulusError(f"window at word {open_word} opens more than seven frames ahead "
+                                f"of word {self.pma.next_word}")
         line.place(lock - image.delim_end, image.llr)
         last_word = (lock + LANES * words) // LANES
         frame, start_word = self.position(open_word)
@@ -299,10 +312,20 @@ class Env:
         elif (txn.frame, txn.start_word) != (frame, start_word):
             raise StimulusError(f"grant names frame {txn.frame} word {txn.start_word}, "
                                 f"the window opens at frame {frame} word {start_word}")
-        plan = BurstPlan(txn, image, -1 if corrupt else lock, open_word, last_word)
+        plan = BurstPlan(txn, image, lock if locks else -1, open_word, last_word, errors)
         self.epoch.plans.append(plan)
         self.plans.append(plan)
         return plan
+
+    def frames_ahead(self, w):
+        """Frame starts between the last driven word and future word w."""
+        first = self.pma.frame_start_after(self.pma.next_word)
+        return 0 if w < first else 1 + (w - first) // self.pma.frame_words
+
+    async def catch_up(self):
+        """Wait until the window of every planned burst has opened."""
+        while self.epoch.plans and self.pma.next_word <= self.epoch.plans[-1].open_word:
+            await self.cycles(20)
 
     def word_of(self, frame, start_word):
         """Future word index at which (frame, start_word) will be presented."""
@@ -383,13 +406,16 @@ class Env:
                 p = by_txn.get(id(plan.txn))
                 if p is None or not p.accepted or not p.opened or p.lock == plan.lock:
                     continue
-                text = f"epoch {i}: stimulus: {p.describe()} locks at {p.lock}, placed at {plan.lock}"
+                text = (f"epoch {i}: stimulus: {p.describe()} locks at {p.lock}, placed at {plan.lock} "
+                        f"with {plan.delim_errors} delimiter bit errors")
                 # an earlier match on random bits is legal and predicted, so it only warns
                 if 0 <= p.lock < plan.lock:
                     self.log.warning(text)
                 else:
                     errors.append(text)
             for p in preds:
+                if not p.accepted:
+                    self.log.info(f"epoch {i}: {p.describe()}")
                 cover.sample_prediction(p)
             for rec in epoch.records:
                 if rec.aborted:

@@ -18,23 +18,28 @@ class Tally:
     aborted: int = 0
     exact: int = 0
     budget: int = 0
+    forced: int = 0
     corrected: int = 0
     failed: int = 0
     bursts: int = 0
     rejected: int = 0
     causes: dict = field(default_factory=lambda: defaultdict(int))
+    reasons: dict = field(default_factory=lambda: defaultdict(int))
     iters: dict = field(default_factory=lambda: defaultdict(int))
 
     def line(self):
         causes = ", ".join(f"{CAUSE_NAMES[c]} {n}" for c, n in sorted(self.causes.items()))
-        return (f"{self.bursts} bursts ({self.rejected} rejected), {self.records} records: "
+        reasons = "".join(f", {n} {reason}" for reason, n in sorted(self.reasons.items()))
+        return (f"{self.bursts} bursts ({self.rejected} rejected{reasons}), {self.records} records: "
                 f"{self.normal} decoded ({self.exact} exact within the floor, {self.budget} by budget rule, "
+                f"{self.forced} stopped below the floor, "
                 f"{self.corrected} corrected, {self.failed} failed), {self.aborted} aborted"
                 + (f" [{causes}]" if causes else ""))
 
 
 class Scoreboard:
     def __init__(self, allow_overflow=False, allow_forced_stop=False):
+        """allow_forced_stop is True for every ONU, or a set of the ONUs that may be stopped."""
         self.allow_overflow = allow_overflow
         self.allow_forced_stop = allow_forced_stop
         self.tally = Tally()
@@ -59,6 +64,7 @@ class Scoreboard:
             self.tally.bursts += 1
             if not p.accepted:
                 self.tally.rejected += 1
+                self.tally.reasons[p.reason] += 1
                 continue
             self.check_burst(tlm, log, p, got.get(p.burst, []), complete)
         return preds
@@ -130,8 +136,12 @@ class Scoreboard:
             self.error(f"{where}: payload of {0 if rec.payload is None else len(rec.payload)} bits")
             return
 
+        # A failed codeword below the floor was stopped by the high-water mark,
+        # which is legal only where the test lets ingest reach SC_HIGH_MARK.
+        allowed = self.allow_forced_stop
+        may_stop = allowed is True or (bool(allowed) and p.grant.onu in allowed)
         base = tlm.decode(code, cwp, floor)
-        forced = self.allow_forced_stop and rec.failed and rec.iters < floor
+        forced = may_stop and rec.failed and rec.iters < floor
         if base.converged and not forced:
             self.tally.exact += 1
             expect = base
@@ -144,7 +154,7 @@ class Scoreboard:
             if not 1 <= rec.iters <= cap:
                 self.error(f"{where}: {rec.iters} iterations, outside 1..{cap}")
                 return
-            if rec.iters < floor and not self.allow_forced_stop:
+            if rec.iters < floor and not may_stop:
                 self.error(f"{where}: stopped at {rec.iters} below the floor {floor}: {rec.brief()}")
                 return
             expect = tlm.decode(code, cwp, rec.iters)
@@ -166,6 +176,8 @@ class Scoreboard:
             self.tally.corrected += 1
         if rec.failed:
             self.tally.failed += 1
+        if forced:
+            self.tally.forced += 1
 
         # invariant: a corrected codeword has a zero syndrome
         if rec.corrected:

@@ -12,6 +12,7 @@ from tb import regmap as rm
 from tb.agents import read_int
 from tb.env import Env
 from tb.line import D16, D32, D64, FULL_RATE, LANES, QUARTER_RATE
+from tb.tlm import Tlm
 
 SEED = int(os.environ.get("NH_SEED", "1"))
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
@@ -195,7 +196,10 @@ async def apply_profiles(env, profiles, window=4):
 async def test_burst_mix(dut):
     """Bursts of many ONUs over both code slots and four profiles, back to back at minimum guard."""
     c81, c50, profiles = mix_profiles(32, 64)
-    env = await bring_up(dut, "test_burst_mix", [(0, c81), (1, c50)])
+
+    # Short codewords arrive faster than the decoder finishes them at the
+    # floor, so ingest can reach SC_HIGH_MARK and a codeword can be stopped early.
+    env = await bring_up(dut, "test_burst_mix", [(0, c81), (1, c50)], allow_forced_stop=True)
     await apply_profiles(env, profiles)
     rng = env.rng
     for batch in range(4):
@@ -218,7 +222,8 @@ async def test_burst_mix(dut):
 async def test_delimiter_lanes(dut):
     """A delimiter ending at each of the 144 lanes, the first 63 straddling two words."""
     code = r50(16)
-    env = await bring_up(dut, "test_delimiter_lanes", [(1, code)])
+    # one codeword per burst, faster than the floor rate, so forced stops are legal
+    env = await bring_up(dut, "test_delimiter_lanes", [(1, code)], allow_forced_stop=True)
     await env.fw.set_profile(0, D64, max_err=8, window=2, code_slot=1)
     lanes = list(range(LANES))
     env.random.shuffle(lanes)
@@ -239,7 +244,8 @@ async def test_delimiter_lanes(dut):
 async def test_short_and_remainder(dut):
     """A burst shorter than one codeword, and last-codeword remainders around N - K."""
     code = r81(16)
-    env = await bring_up(dut, "test_short_and_remainder", [(0, code)])
+    # 1024-bit codewords outrun the floor rate, so forced stops are legal
+    env = await bring_up(dut, "test_short_and_remainder", [(0, code)], allow_forced_stop=True)
     cases = [
         # (puncture, shorten, words): remainder below, at, just above N - K, short burst
         (0, 0, 3),
@@ -287,6 +293,10 @@ async def test_short_and_remainder(dut):
 async def test_long_burst(dut):
     """Bursts of more than four codewords with noise, then a four-row code in the same decoder slots."""
     code = r81(64)
+
+    # At a quarter of the line rate 4096-bit codewords arrive slower than the
+    # decoder's floor rate, so ingest stays below SC_HIGH_MARK and every
+    # codeword must get its full floor.
     env = await bring_up(dut, "test_long_burst", [(0, code)])
     await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
     for onu, ebn0 in ((5, 4.0), (6, 3.6)):
@@ -345,12 +355,18 @@ def lane_cover_plan(code, bursts, codewords):
 async def test_lane_offsets_full_rate(dut):
     """Codeword boundaries at every lane, codewords back to back at full line rate."""
     code = r81(16)
-    env = await bring_up(dut, "test_lane_offsets_full_rate", [(0, code)], rate=FULL_RATE)
+    # full line rate fills ingest, so forced stops are legal
+    env = await bring_up(dut, "test_lane_offsets_full_rate", [(0, code)], rate=FULL_RATE,
+                         allow_forced_stop=True)
     codewords = 6
     shortenings, covered = lane_cover_plan(code, 48, codewords)
     assert len(covered) == LANES, f"shortening plan covers {len(covered)} lanes"
     for group in range(0, len(shortenings), 8):
         chunk = shortenings[group:group + 8]
+
+        # A group spans about four frames, so the next one waits for the line
+        # to catch up and stays within the seven frames a grant can reach.
+        await env.catch_up()
         await env.cycles(60)
         for number, s in enumerate(chunk):
             await env.fw.set_profile(number, D64, max_err=8, shorten=s, window=4, code_slot=0)
@@ -371,7 +387,9 @@ async def test_lane_offsets_full_rate(dut):
 async def test_reset_mid_traffic(dut):
     """Reset in mid-traffic, a grant and an APB access in the first cycle after reset, frame resync."""
     code = r81(16)
-    env = await bring_up(dut, "test_reset_mid_traffic", [(0, code)], frame_words=256)
+    # back-to-back noisy 1024-bit codewords outrun the floor rate, so forced stops are legal
+    env = await bring_up(dut, "test_reset_mid_traffic", [(0, code)], frame_words=256,
+                         allow_forced_stop=True)
     await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
     for i in range(12):
         env.burst(i, 0, code, 16, D64, window=4, ebn0_db=5.0)
@@ -480,9 +498,12 @@ async def test_abort_causes(dut):
 async def test_noisy_onu(dut):
     """ONUS ONUs, NOISY of them at an SNR that drives their codewords to the cap."""
     code = r81(32)
-    env = await bring_up(dut, "test_noisy_onu", [(0, code)])
-    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
     noisy = set(range(NOISY))
+
+    # Only the noisy ONUs may be stopped below the floor. A quiet codeword must
+    # decode as it would in an isolated run.
+    env = await bring_up(dut, "test_noisy_onu", [(0, code)], allow_forced_stop=noisy)
+    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
     for onu in range(ONUS):
         env.burst(onu, 0, code, (2 * code.n) // LANES, D64, window=4,
                   ebn0_db=2.0 if onu in noisy else 4.5)
@@ -492,13 +513,18 @@ async def test_noisy_onu(dut):
     await env.drain()
     await env.check_statistics()
     await env.finish()
+
+    # latency of quiet codewords that converge within the floor on their own
     latency = []
     for p in env.predictions:
         if p.accepted and p.grant.onu not in noisy:
             for cwp in p.codewords:
+                if cwp is None or not Tlm.decode(p.code, cwp, env.epoch.floor).converged:
+                    continue
                 recs = [r for r in env.epoch.records if r.burst == p.burst and r.index == cwp.index]
-                if recs:
+                if recs and not recs[0].aborted:
                     latency.append(recs[0].cycle - env.epoch.word_cycle[cwp.end_word])
     assert latency, "no quiet codeword was delivered"
     env.log.info(f"quiet codeword latency from last coded word to record: max {max(latency)} "
                  f"mean {np.mean(latency):.0f} cycles over {len(latency)} codewords")
+    assert max(latency) <= 1500, f"a quiet codeword finished {max(latency)} cycles after its last coded word"
