@@ -5,3 +5,4 @@ sva/nh_ig_sva.sv
 sva/nh_rg_sva.sv
 sva/nh_ro_sva.sv
 sva/nh_sc_sva.sv
+sva/nh_dc_sva.sv

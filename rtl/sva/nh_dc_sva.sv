@@ -1,0 +1,241 @@
+// Checker of the decoder array, bound into nh_dc
+module nh_dc_sva #(
+    parameter ZMAX = 64
+) (
+    clk,
+    rst_n,
+    sc_dc_load_valid,
+    sc_dc_load_dslot,
+    sc_dc_load_islot,
+    sc_dc_load_desc,
+    dc_sc_slot_free,
+    dc_sc_bnd_valid,
+    dc_sc_bnd_dslot,
+    dc_sc_bnd_clean,
+    sc_dc_dec_valid,
+    sc_dc_dec_dslot,
+    sc_dc_dec_stop,
+    dc_ig_rd_valid,
+    dc_ig_rd_slot,
+    ig_dc_rd_valid,
+    dc_ig_release_valid,
+    dc_ig_release_slot,
+    dc_ro_wr_valid,
+    dc_ro_wr_desc,
+    dc_ro_done_valid,
+    dc_ro_done_desc,
+    bank_read,
+    bank_write,
+    s1_check,
+    s1_tag,
+    s1_msg,
+    s4_write,
+    s4_slot,
+    ld_we,
+    ld_slot,
+    ul_reading,
+    ul_slot,
+    ul_word,
+    ul_zlog
+);
+
+  `include "nh_defs.vh"
+
+  localparam ENTRY_W = MSG_W + TAG_W;
+  localparam DESCS = 1 << DESC_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire sc_dc_load_valid;
+  input wire [DSLOT_W-1:0] sc_dc_load_dslot;
+  input wire [ISLOT_W-1:0] sc_dc_load_islot;
+  input wire [DESC_W-1:0] sc_dc_load_desc;
+  input wire [DEC_SLOTS-1:0] dc_sc_slot_free;
+  input wire dc_sc_bnd_valid;
+  input wire [DSLOT_W-1:0] dc_sc_bnd_dslot;
+  input wire dc_sc_bnd_clean;
+  input wire sc_dc_dec_stop;
+  input wire sc_dc_dec_valid;
+  input wire [DSLOT_W-1:0] sc_dc_dec_dslot;
+  input wire dc_ig_rd_valid;
+  input wire [ISLOT_W-1:0] dc_ig_rd_slot;
+  input wire ig_dc_rd_valid;
+  input wire dc_ig_release_valid;
+  input wire [ISLOT_W-1:0] dc_ig_release_slot;
+  input wire dc_ro_wr_valid;
+  input wire [DESC_W-1:0] dc_ro_wr_desc;
+  input wire dc_ro_done_valid;
+  input wire [DESC_W-1:0] dc_ro_done_desc;
+  input wire [DEC_SLOTS-1:0] bank_read;
+  input wire [DEC_SLOTS-1:0] bank_write;
+  input wire s1_check;
+  input wire [TAG_W-1:0] s1_tag;
+  input wire [ZMAX*ENTRY_W-1:0] s1_msg;
+  input wire s4_write;
+  input wire [DSLOT_W-1:0] s4_slot;
+  input wire [NB_MAX-1:0] ld_we;
+  input wire [DSLOT_W-1:0] ld_slot;
+  input wire ul_reading;
+  input wire [DSLOT_W-1:0] ul_slot;
+  input wire [IWORD_W-1:0] ul_word;
+  input wire [ZLOG_W-1:0] ul_zlog;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // message memory: one access per bank and cycle
+  message_bank_one_access :
+  assert property ((bank_read & bank_write) == {DEC_SLOTS{1'b0}});
+
+  // old messages after the first iteration belong to the slot's burst
+  wire [ZMAX-1:0] tag_differs;
+  wire unused_fields = ^s1_msg;
+
+  for (genvar z = 0; z < ZMAX; z = z + 1) begin : g_tag
+    assign tag_differs[z] = (s1_msg[z*ENTRY_W+MSG_W+:TAG_W] != s1_tag);
+  end
+
+  message_tag_matches :
+  assert property (s1_check |-> tag_differs == {ZMAX{1'b0}});
+
+  // load writes a slot that has no row in flight
+  load_apart_from_write_back :
+  assert property (s4_write && (|ld_we) |-> ld_slot != s4_slot);
+
+  // a load that follows an unload of the same slot writes only columns already read
+  localparam COLS_W = IWORD_W + 3 + ZLOG_MAX - ZLOG_MIN;
+  localparam WORD_LOG = ZLOG_MAX + 2;
+  localparam [ZLOG_W-1:0] WORD_ZLOG = WORD_LOG[ZLOG_W-1:0];
+
+  wire [ IWORD_W:0] words_read = {1'b0, ul_word} + 1'b1;
+  wire [COLS_W-1:0] read_base = {{(COLS_W - IWORD_W - 1) {1'b0}}, words_read};
+  wire [COLS_W-1:0] cols_read = read_base << (WORD_ZLOG - ul_zlog);
+  wire [NB_MAX-1:0] col_unread;
+
+  for (genvar c = 0; c < NB_MAX; c = c + 1) begin : g_unread
+    assign col_unread[c] = (c >= cols_read);
+  end
+
+  load_behind_unload :
+  assert property (ul_reading && (ld_slot == ul_slot) |-> (ld_we & col_unread) == {NB_MAX{1'b0}});
+
+  // admission and the boundary handshake
+  load_into_free_slot :
+  assert property (sc_dc_load_valid |-> dc_sc_slot_free[sc_dc_load_dslot]);
+
+  boundary_answered_next_cycle :
+  assert property (dc_sc_bnd_valid |=> sc_dc_dec_valid && (sc_dc_dec_dslot == $past(
+      dc_sc_bnd_dslot
+  )));
+
+  clean_iteration_stops :
+  assert property (dc_sc_bnd_valid && dc_sc_bnd_clean |=> sc_dc_dec_stop);
+
+  decision_only_after_boundary :
+  assert property (sc_dc_dec_valid |-> $past(
+      dc_sc_bnd_valid
+  ) && (sc_dc_dec_dslot == $past(
+      dc_sc_bnd_dslot
+  )));
+
+  // ingest slots: read and released only while admitted, released once
+  reg [ING_SLOTS-1:0] islot_held_q;
+  reg [IG_RD_LAT-1:0] rd_pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      islot_held_q <= {ING_SLOTS{1'b0}};
+      rd_pending_q <= {IG_RD_LAT{1'b0}};
+    end else begin
+      if (dc_ig_release_valid) islot_held_q[dc_ig_release_slot] <= 1'b0;
+      if (sc_dc_load_valid) islot_held_q[sc_dc_load_islot] <= 1'b1;
+      rd_pending_q <= {rd_pending_q[IG_RD_LAT-2:0], dc_ig_rd_valid};
+    end
+  end
+
+  load_of_unheld_ingest_slot :
+  assert property (sc_dc_load_valid |-> !islot_held_q[sc_dc_load_islot]);
+
+  read_of_held_ingest_slot :
+  assert property (dc_ig_rd_valid |-> islot_held_q[dc_ig_rd_slot]);
+
+  release_of_held_ingest_slot :
+  assert property (dc_ig_release_valid |-> islot_held_q[dc_ig_release_slot]);
+
+  read_data_on_time :
+  assert property (ig_dc_rd_valid == rd_pending_q[IG_RD_LAT-1]);
+
+  // one completion per load, pages only before it
+  reg [DESCS-1:0] desc_open_q;
+  integer open_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_open_q <= {DESCS{1'b0}};
+    end else begin
+      if (dc_ro_done_valid) desc_open_q[dc_ro_done_desc] <= 1'b0;
+      if (sc_dc_load_valid) desc_open_q[sc_dc_load_desc] <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    open_count = 0;
+    for (int d = 0; d < DESCS; d = d + 1) open_count = open_count + desc_open_q[d];
+  end
+
+  load_of_closed_descriptor :
+  assert property (sc_dc_load_valid |-> !desc_open_q[sc_dc_load_desc]);
+
+  completion_of_open_descriptor :
+  assert property (dc_ro_done_valid |-> desc_open_q[dc_ro_done_desc]);
+
+  page_of_open_descriptor :
+  assert property (dc_ro_wr_valid |-> desc_open_q[dc_ro_wr_desc]);
+
+  // four slots plus the one whose unload has freed its slot
+  open_codewords_bounded :
+  assert property (open_count <= DEC_SLOTS + 1);
+
+endmodule
+
+bind nh_dc nh_dc_sva #(
+    .ZMAX(ZMAX)
+) u_dc_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .sc_dc_load_valid   (sc_dc_load_valid),
+    .sc_dc_load_dslot   (sc_dc_load_dslot),
+    .sc_dc_load_islot   (sc_dc_load_islot),
+    .sc_dc_load_desc    (sc_dc_load_desc),
+    .dc_sc_slot_free    (dc_sc_slot_free),
+    .dc_sc_bnd_valid    (dc_sc_bnd_valid),
+    .dc_sc_bnd_dslot    (dc_sc_bnd_dslot),
+    .dc_sc_bnd_clean    (dc_sc_bnd_clean),
+    .sc_dc_dec_valid    (sc_dc_dec_valid),
+    .sc_dc_dec_dslot    (sc_dc_dec_dslot),
+    .sc_dc_dec_stop     (sc_dc_dec_stop),
+    .dc_ig_rd_valid     (dc_ig_rd_valid),
+    .dc_ig_rd_slot      (dc_ig_rd_slot),
+    .ig_dc_rd_valid     (ig_dc_rd_valid),
+    .dc_ig_release_valid(dc_ig_release_valid),
+    .dc_ig_release_slot (dc_ig_release_slot),
+    .dc_ro_wr_valid     (dc_ro_wr_valid),
+    .dc_ro_wr_desc      (dc_ro_wr_desc),
+    .dc_ro_done_valid   (dc_ro_done_valid),
+    .dc_ro_done_desc    (dc_ro_done_desc),
+    .bank_read          (bank_read),
+    .bank_write         (bank_write),
+    .s1_check           (s1_check),
+    .s1_tag             (s1_tag),
+    .s1_msg             (s1_msg),
+    .s4_write           (s4_write),
+    .s4_slot            (s4_slot),
+    .ld_we              (ld_we),
+    .ld_slot            (ld_slot),
+    .ul_reading         (ul_reading),
+    .ul_slot            (ul_slot),
+    .ul_word            (ul_word),
+    .ul_zlog            (ul_zlog)
+);
