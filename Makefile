@@ -78,6 +78,53 @@ test: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests "$(TESTS)" --zmax $(ZMAX) --seed $(SEED) \
 	  --onus $(ONUS) --noisy $(NOISY)
 
+# unit testbenches and target measurements
+test-co: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --tests co_unit --seed $(SEED)
+
+test-dc: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --tests dc_unit --seed $(SEED)
+
+accuracy: $(VENV_STAMP)
+	$(VENV)/bin/python dv/model/accuracy.py --z 256 --words 20000
+
+delineation: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --tests co_unit_full --seed $(SEED)
+
+# mutants of the units whose own tests pass
+MUTANT_UNITS ?= co
+
+mutants: $(VENV_STAMP)
+	$(VENV)/bin/python dv/mutants/run.py --units $(MUTANT_UNITS) --jobs 2
+
+# synthesis
+# make synth takes the full-size design through the OpenROAD flow in
+# FLOW_HOME. SYN_DESIGN and SYN_ZMAX select a unit or decoder sub-unit, and
+# synth-units runs them all at ZMAX=64, one after the other to bound memory.
+SYN_DESIGN ?= nh_top
+SYN_ZMAX ?= 256
+SYN_UNITS := nh_gs nh_co nh_ig nh_ct nh_sc nh_ro nh_rg nh_dc_col nh_dc_cng nh_dc_msg
+SYN_WORK := $(abspath $(BUILD)/syn)
+SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(SYN_WORK)
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(1)_z$(2)/base
+
+.PHONY: test-co test-dc accuracy delineation mutants synth synth-units syn-flow-home
+
+syn-flow-home:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "error: FLOW_HOME does not point at the OpenROAD flow" >&2; exit 1; }
+
+synth: syn-flow-home
+	$(SYN_FLOW) DESIGN_NAME=$(SYN_DESIGN) ZMAX=$(SYN_ZMAX) synth synth-report
+	$(PYTHON) syn/nh_report.py $(call SYN_REPORTS,$(SYN_DESIGN),$(SYN_ZMAX))
+
+synth-units: syn-flow-home
+	set -e; for unit in $(SYN_UNITS); do \
+	  $(SYN_FLOW) DESIGN_NAME=$$unit ZMAX=64 synth synth-report; \
+	done
+	$(PYTHON) syn/nh_report.py $(foreach unit,$(SYN_UNITS),$(call SYN_REPORTS,$(unit),64))
+
 # Python environment
 venv: $(VENV_STAMP)
 
@@ -87,4 +134,4 @@ $(VENV_STAMP):
 	touch $@
 
 clean:
-	rm -rf $(BUILD)/elab $(BUILD)/sim_zmax*
+	rm -rf $(BUILD)/elab $(BUILD)/sim_zmax* $(BUILD)/syn $(BUILD)/mutants

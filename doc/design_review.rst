@@ -6,7 +6,8 @@ They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan against the requirements added four cases (R1 to
 R4). The table keeps each failing case, its severity, the fix that is now in
 the design, and the test or run that covers it. The status column says whether
-that test or run exists and passes in this tree.
+that test or run exists and passes in this tree, as run with the make target
+named in the README.
 
 .. list-table::
    :header-rows: 1
@@ -26,9 +27,8 @@ that test or run exists and passes in this tree.
      - High
      - Old messages read as zero during a codeword's first iteration, under a
        per-slot flag set at load. The tag stays for an assertion.
-     - ``test_long_burst``; decoder unit test of an ``M_b = 4`` code after an
-       ``M_b = 12`` code
-     - see README
+     - ``test_long_burst``; decoder unit test of an ``M_b = 4`` code after an ``M_b = 12`` code
+     - ``test_long_burst`` passes
    * - 2
      - Back-to-back two-codeword bursts bring a codeword every 72 to 88 cycles,
        which sustains only 5.6 to 6.9 iterations, so the high-water mark stops
@@ -47,16 +47,16 @@ that test or run exists and passes in this tree.
      - The burst table entry takes a snapshot of profile and code parameters
        at acceptance, and the burst holds a use of its code slot until its last
        record leaves.
-     - ``test_profile_rewrite``; refused open of a used code slot
-     - see README
+     - ``test_profile_snapshot``; refused open of a used code slot
+     - ``test_profile_snapshot`` passes, the refused open is not tested at the top
    * - 4
      - A line word crosses a RAM word of a single-port slot memory with no
        write mask, so two accesses are needed in one cycle.
      - High
      - Two assembly registers, one per filling codeword, and whole-word writes.
        A RAM word holds more than 144 LLRs.
-     - ``test_lane_offsets``
-     - see README
+     - ``test_lane_offsets_full_rate``
+     - passes
    * - 5
      - An abort lands while a codeword's packet is on the output, so the
        codeword gets a normal and an aborted record, or its packet is cut
@@ -72,8 +72,8 @@ that test or run exists and passes in this tree.
      - High
      - Firmware writes the coming frame number, loaded at the next frame
        start, and the grant port stays closed until then.
-     - ``test_reset_midtraffic``
-     - see README
+     - ``test_reset_mid_traffic``
+     - passes
    * - 7
      - With the sink stalled, aborted bursts hold every burst table entry and
        later bursts have nowhere to keep their records.
@@ -88,9 +88,8 @@ that test or run exists and passes in this tree.
      - High
      - One single-port bank per decoder slot. The read and the write of a
        cycle always belong to different slots.
-     - Assertion in the decoder checker; synthesis maps the banks to
-       single-port macros
-     - see README
+     - Assertion in the decoder checker; synthesis maps the banks to single-port macros
+     - 48 single-port macros at ``ZMAX=64``
    * - 9
      - Fixed full-size reorder entries overflow ingest while a slow first
        codeword holds back its burst.
@@ -106,7 +105,7 @@ that test or run exists and passes in this tree.
      - Stages re-partitioned with three tree levels in each of two stages, and
        the old message read two cycles ahead.
      - Synthesis and timing of the decoder loop
-     - not run
+     - each stage meets in its sub-unit before placement, the loop is not timed in one run
    * - 11
      - The decoder is far past one layout run and at the limit of flat
        synthesis.
@@ -114,7 +113,7 @@ that test or run exists and passes in this tree.
      - Replicated column slices and check-node groups, hierarchical synthesis
        and per-unit layout.
      - ``make synth`` at full size
-     - not run
+     - not met, see Known issues in the README
    * - R1
      - After more than eight idle frames, a grant for frame 12 following one
        for frame 2 looks six frames early and is rejected, and so is every
@@ -124,7 +123,7 @@ that test or run exists and passes in this tree.
        Otherwise a start in the past is accepted and becomes late. A grant can
        be placed up to seven frames ahead.
      - ``test_idle_frames``
-     - see README
+     - passes
    * - R2
      - With ``ZMAX=64``, ``Z = 32``, ``p = 0`` and ``s = 214`` one input word
        ends RAM word 5, completes word 6 and starts word 7, so two writes are
@@ -132,16 +131,16 @@ that test or run exists and passes in this tree.
      - High
      - A one-word write buffer per filling codeword and an overhang sized for
        an input word that touches three RAM words.
-     - ``test_shorten_gap`` sweeps the gap over every alignment
-     - see README
+     - A sweep of the shortening gap over every alignment at the top level
+     - not built
    * - R3
      - A grant accepted between the two writes of a 64-bit delimiter takes
        half of each, so its burst is missed.
      - High
      - Profile writes go to shadow registers, and a commit copies the whole
        profile to the active set in one cycle.
-     - ``test_profile_rewrite``
-     - see README
+     - ``test_profile_snapshot``
+     - passes, a commit in the acceptance cycle is not tested
    * - R4
      - The high-water mark stops the slot with the most iterations, but the
        level stays high for about 20 cycles until that slot has drained and

@@ -16,7 +16,8 @@ from xml.etree import ElementTree
 ROOT = Path(__file__).resolve().parents[1]
 DV = ROOT / "dv"
 RTL = ROOT / "rtl"
-sys.path[:0] = [str(DV / "model"), str(DV), str(DV / "tests"), str(DV / "units" / "co")]
+sys.path[:0] = [str(DV / "model"), str(DV), str(DV / "tests"), str(DV / "units" / "co"),
+                str(DV / "units" / "dc")]
 
 from known_issues import KNOWN_ISSUES  # noqa: E402
 
@@ -32,7 +33,13 @@ CI_TESTS = [
     "test_reset_mid_traffic",
     "test_idle_frames",
     "co_unit",
+    "dc_unit",
+    "model_tests",
 ]
+
+# The decoder testbench runs at ZMAX=16 in CI because nh_dc takes about 25
+# minutes to verilate at ZMAX=64; dc_unit_z64 runs the full size.
+DC_UNIT_ZMAX = {"dc_unit": 16, "dc_unit_z64": 64}
 
 TOP_MODULE = "test_top"
 BUILD_JOBS = 4
@@ -236,6 +243,20 @@ def run_co(args, seed_plusargs, outcome):
     outcome.append(("co_unit" if not args.full else "co_unit_full", ok, msg))
 
 
+def run_dc(name, args, seed_plusargs, outcome):
+    import run_dc
+
+    zmax = DC_UNIT_ZMAX[name]
+    ok, msg = run_dc.run(ROOT, args.seed, plusargs=seed_plusargs, zmax=zmax,
+                         build_dir=ROOT / "build" / f"sim_dc_zmax{zmax}")
+    outcome.append((name, ok, msg))
+
+
+def run_model_tests(outcome):
+    done = subprocess.run([sys.executable, "-m", "pytest", "-q", str(DV / "model" / "tests")])
+    outcome.append(("model_tests", done.returncode == 0, f"pytest exit {done.returncode}"))
+
+
 def main():
     args = parse_args()
     names = [n for n in re.split(r"[,\s]+", args.tests) if n] or list(CI_TESTS)
@@ -249,6 +270,11 @@ def main():
     if "co_unit" in names or "co_unit_full" in names:
         args.full = args.full or "co_unit_full" in names
         run_co(args, seed_plusargs, outcome)
+    for name in DC_UNIT_ZMAX:
+        if name in names:
+            run_dc(name, args, seed_plusargs, outcome)
+    if "model_tests" in names:
+        run_model_tests(outcome)
     unknown = [n for n in names if n not in {o[0] for o in outcome}]
     for name in unknown:
         outcome.append((name, False, "unknown test name"))
