@@ -75,10 +75,11 @@ RTL is unchanged.
 | Target | What it runs |
 | --- | --- |
 | `lint` | slang on the whole top and Verilator `-Wall` on every unit and decoder sub-unit, at `ZMAX` 64 and 256 |
-| `test` | TLM self-check, the top-level tests and the correlator unit testbench |
+| `test` | TLM self-check, model self-tests, the top-level tests, the correlator unit testbench and the decoder unit testbench at `ZMAX=16` |
 | `mutants` | The mutant rows of the units whose own tests pass |
 | `elab` | Yosys reads the whole design and fails on latches, loops, undriven and multiply driven nets |
 | `delineation` | Target 4 on the correlator unit, 10,000 bursts and 10,000 noise-only windows |
+| `accuracy` | Target 3 on the reference model |
 | `synth-units` | Each unit and decoder sub-unit at `ZMAX=64` through synthesis and timing at the slow corner |
 | `lint-full` | Verilator on the whole top (over 30 minutes) |
 
@@ -90,6 +91,7 @@ RTL is unchanged.
 | False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000 | `make delineation SEED=4` |
 | Top-level tests in the CI list | all pass on seeds 1 to 4 | `make test SEED=n` |
 | Quiet codeword latency with 4 noisy ONUs of 32, `ZMAX=64` at a quarter of the line rate (target 2 is measured at full size) | at most 439 cycles from the last coded bit | `make test TESTS=test_noisy_onu` |
+| Fixed point against floating normalized min-sum at FER 1e-2 (target 3: within 0.25 dB) | 0.117 dB (3.048 against 2.931 dB Eb/N0, rate-0.81 code at `Z = 256`, 20,000 codewords per point, 16 iterations) | `make accuracy` |
 | Correlator mutants | 4 of 4 killed | `make mutants` |
 
 Synthesis at `ZMAX=64` with the stock flow on ASAP7, before placement (ideal
@@ -112,8 +114,10 @@ clocks, no wire load), measured by `make synth-units`:
 
 | Issue | Reason or figure |
 | --- | --- |
+| The decoder unit test fails at `ZMAX=64` | `make test TESTS=dc_unit_z64`: in `test_slot_reuse` with `Z = 64`, pages 10 and 11 of a codeword unloaded while another slot loads differ from the model, and its corrected-bit count is low (103 against 117). The same test passes at `ZMAX=16` in CI, and the top-level tests have not hit it. Treat it as data corruption until fixed |
+| CI takes about an hour against an aim of ten minutes | The top-level model build takes about 30 minutes, the decoder unit build at `ZMAX=16` about 8 and elaboration about 9 |
+| Mutant rows of the units tested at the top level are not run | Each row would need its own 30-minute build of the top, so only the correlator's rows run in CI. The decoder's rows wait for its testbench to pass at `ZMAX=64` |
 | Targets 1 and 2 are not measured | The line-rate and isolation runs at `ZMAX=256` are not built yet |
-| Target 3 is not measured | The accuracy script of the reference model has not been run to completion |
 | The decoder is about three times the planned size | From the unit figures, about 3.2 million cells at `ZMAX=64` against 1.1 million planned |
 | Building the simulation model of `nh_top` takes about 30 minutes | Verilator spends 25 minutes on the decoder's top level. The model is compiled at `-O1` file by file to keep the C++ compile to a few minutes |
 | Verilator lint of the whole top runs outside CI | It takes over 30 minutes at `ZMAX=64` (`make lint-full`). CI lints each unit and the decoder's sub-units, and slang reads the whole top |
