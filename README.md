@@ -114,7 +114,7 @@ clocks, no wire load), measured by `make synth-units`:
 
 | Issue | Reason or figure |
 | --- | --- |
-| The decoder unit test fails at `ZMAX=64` | `make test TESTS=dc_unit_z64`: in `test_slot_reuse` with `Z = 64`, pages 10 and 11 of a codeword unloaded while another slot loads differ from the model, and its corrected-bit count is low (103 against 117). The same test passes at `ZMAX=16` in CI, and the top-level tests have not hit it. Treat it as data corruption until fixed |
+| The decoder unit test fails at `ZMAX=64` | `make test TESTS=dc_unit_z64`: in `test_slot_reuse` and `test_mixed_lifting_sizes`, a `Z = 64` codeword decoded while the other slots take smaller codes unloads pages 10 and 11 (columns 40 to 47) that differ from the model, with a low corrected-bit count (103 against 117). Its iteration count matches, so the fault is in what is unloaded. The same test passes at `ZMAX=16` in CI, and the top-level tests have not hit it. Treat it as data corruption until fixed |
 | CI takes about an hour against an aim of ten minutes | The top-level model build takes about 30 minutes, the decoder unit build at `ZMAX=16` about 8 and elaboration about 9 |
 | Mutant rows of the units tested at the top level are not run | Each row would need its own 30-minute build of the top, so only the correlator's rows run in CI. The decoder's rows wait for its testbench to pass at `ZMAX=64` |
 | Targets 1 and 2 are not measured | The line-rate and isolation runs at `ZMAX=256` are not built yet |
