@@ -11,7 +11,8 @@ from xml.etree import ElementTree
 
 ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
-TESTS = ["test_codes_and_sizes", "test_slot_reuse", "test_abort", "test_reset_mid_traffic"]
+TESTS = ["test_codes_and_sizes", "test_slot_reuse", "test_mixed_lifting_sizes", "test_abort",
+         "test_reset_mid_traffic"]
 BUILD_JOBS = 2
 REPLICATED = ("nh_dc_col", "nh_dc_cnode", "nh_dc_cng")
 UNIT_LISTS = ("nh_dc.f", "nh_ct.f")

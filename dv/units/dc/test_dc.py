@@ -623,6 +623,28 @@ async def test_slot_reuse(dut):
 
 
 @cocotb.test()
+async def test_mixed_lifting_sizes(dut):
+    """An r81 codeword at Z = ZMAX decodes while codewords of a 12 x 40 code at Z = 16 load beside it."""
+    h = await start(dut, "mixed-lifting")
+    rng = np.random.default_rng(seed_of("mixed-lifting-stimulus"))
+    h.set_code(1, codes.r81(ZMAX))
+
+    # six rounds, each with the small code loaded while a large codeword decodes
+    h.set_code(0, codes.random_code(rng, 12, 40, 16, name="small-12x40"))
+    for round_number in range(6):
+        h.submit(noisy_job(rng, h, f"beside-small/{round_number}", 1, 3.8, cap=16, tag=41))
+        while not h.jobs:
+            await RisingEdge(dut.clk)
+        for _ in range(int(rng.integers(0, 60))):
+            await RisingEdge(dut.clk)
+        for i in range(4):
+            h.submit(noisy_job(rng, h, f"small/{round_number}.{i}", 0, 3.0, cap=16, tag=42))
+        h.submit(noisy_job(rng, h, f"large-after/{round_number}", 1, 3.8, cap=16, tag=43))
+        await h.wait_idle(20000)
+    finish(h)
+
+
+@cocotb.test()
 async def test_abort(dut):
     """Aborts at admission, during load, mid-iteration, at a boundary and during unload."""
     h = await start(dut, "abort")
