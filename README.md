@@ -89,7 +89,7 @@ RTL is unchanged.
 | --- | --- | --- |
 | Delimiter misses at sign-bit error rate 1e-2 (target 4: at most 10 in 10,000) | 0 in 10,000 bursts (64-bit delimiter, `max_err` 8, 4-word window) | `make delineation SEED=4` |
 | False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000 | `make delineation SEED=4` |
-| Top-level tests in the CI list | all pass on seeds 1 to 4 | `make test SEED=n` |
+| Tests in the CI list (TLM self-check, model self-tests, 9 top-level tests, correlator and decoder unit testbenches) | 13 passed, 0 failed at seed 1; the top-level tests also pass on seeds 2 to 4 | `make test SEED=n` |
 | Quiet codeword latency with 4 noisy ONUs of 32, `ZMAX=64` at a quarter of the line rate (target 2 is measured at full size) | at most 439 cycles from the last coded bit | `make test TESTS=test_noisy_onu` |
 | Fixed point against floating normalized min-sum at FER 1e-2 (target 3: within 0.25 dB) | 0.117 dB (3.048 against 2.931 dB Eb/N0, rate-0.81 code at `Z = 256`, 20,000 codewords per point, 16 iterations) | `make accuracy` |
 | Correlator mutants | 4 of 4 killed | `make mutants` |
@@ -115,7 +115,7 @@ clocks, no wire load), measured by `make synth-units`:
 | Issue | Reason or figure |
 | --- | --- |
 | The decoder unit test fails at `ZMAX=64` | `make test TESTS=dc_unit_z64`: in `test_slot_reuse` and `test_mixed_lifting_sizes`, a `Z = 64` codeword decoded while the other slots take smaller codes unloads pages 10 and 11 (columns 40 to 47) that differ from the model, with a low corrected-bit count (103 against 117). Its iteration count matches, so the fault is in what is unloaded. The same test passes at `ZMAX=16` in CI, and the top-level tests have not hit it. Treat it as data corruption until fixed |
-| CI takes about an hour against an aim of ten minutes | The top-level model build takes about 30 minutes, the decoder unit build at `ZMAX=16` about 8 and elaboration about 9 |
+| CI takes about 42 minutes against an aim of ten minutes | Measured by `bash .ci/run` on a clean clone with 8 cores: `make test` 37 minutes, of which the Verilator build of `nh_top` is 27 and the decoder unit build at `ZMAX=16` about 7, `make elab` 2.5, `make lint` 1, `make mutants` 1.5 |
 | Mutant rows of the units tested at the top level are not run | Each row would need its own 30-minute build of the top, so only the correlator's rows run in CI. The decoder's rows wait for its testbench to pass at `ZMAX=64` |
 | Targets 1 and 2 are not measured | The line-rate and isolation runs at `ZMAX=256` are not built yet |
 | The decoder is about three times the planned size | From the unit figures, about 3.2 million cells at `ZMAX=64` against 1.1 million planned |
