@@ -30,7 +30,7 @@ named in the README.
      - ``test_long_burst``; ``test_slot_reuse`` of the decoder unit testbench,
        an ``M_b = 4`` code after an ``M_b = 12`` code
      - ``test_long_burst`` passes; ``test_slot_reuse`` passes at ``ZMAX=16``
-       and fails at ``ZMAX=64`` (a listed known issue)
+       and ``ZMAX=64``
    * - 2
      - Back-to-back two-codeword bursts bring a codeword every 72 to 88 cycles,
        which sustains only 5.6 to 6.9 iterations, so the high-water mark stops
