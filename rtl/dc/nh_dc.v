@@ -120,12 +120,10 @@ module nh_dc #(
   wire [ROW_W-1:0] p2_row;
   wire p1_valid;
   wire [DSLOT_W-1:0] p1_slot;
-  wire [ZLOG_W-1:0] p1_zlog;
   wire p1_zero;
   wire [NB_MAX-1:0] p1_en;
   wire [NB_MAX*SHIFT_W-1:0] p1_shift;
   wire [DSLOT_W-1:0] s1_slot;
-  wire [ZLOG_W-1:0] s1_zlog;
   wire [MOVE_W-1:0] s1_move;
   wire s1_check;
   wire [TAG_W-1:0] s1_tag;
@@ -227,12 +225,10 @@ module nh_dc #(
       .p2_row          (p2_row),
       .p1_valid        (p1_valid),
       .p1_slot         (p1_slot),
-      .p1_zlog         (p1_zlog),
       .p1_zero         (p1_zero),
       .p1_en           (p1_en),
       .p1_shift        (p1_shift),
       .s1_slot         (s1_slot),
-      .s1_zlog         (s1_zlog),
       .s1_move         (s1_move),
       .s1_check        (s1_check),
       .s1_tag          (s1_tag),
@@ -292,11 +288,9 @@ module nh_dc #(
         .rst_n      (rst_n),
         .p1_valid   (p1_valid),
         .p1_slot    (p1_slot),
-        .p1_zlog    (p1_zlog),
         .p1_en      (p1_en[c]),
         .p1_shift   (p1_shift[c*SHIFT_W+:SHIFT_W]),
         .s1_slot    (s1_slot),
-        .s1_zlog    (s1_zlog),
         .s1_old_sign(old_sign),
         .s1_old_mag (old_mag),
         .s2_mag     (mag),

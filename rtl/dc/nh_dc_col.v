@@ -1,5 +1,7 @@
 // Decoder column slice: posterior storage of one block column for the four
 // slots, kept rotated by the shift of the last row that touched the column.
+// A lifting size below ZMAX is stored Z-periodic, one replica per Z entries, so
+// the rotator is a plain ZMAX-entry rotation and the replicas stay equal.
 // Stage 1 rotates the slot's posteriors by the difference to the new row's
 // shift and subtracts the old check message, stage 4 adds the new message and
 // writes the posteriors back. Load and unload reach the storage directly.
@@ -10,11 +12,9 @@ module nh_dc_col #(
     rst_n,
     p1_valid,
     p1_slot,
-    p1_zlog,
     p1_en,
     p1_shift,
     s1_slot,
-    s1_zlog,
     s1_old_sign,
     s1_old_mag,
     s2_mag,
@@ -44,13 +44,11 @@ module nh_dc_col #(
   // pre-stage p1, rotation amount of the row that issues next
   input wire p1_valid;
   input wire [DSLOT_W-1:0] p1_slot;
-  input wire [ZLOG_W-1:0] p1_zlog;
   input wire p1_en;
   input wire [SHIFT_W-1:0] p1_shift;
 
   // stage 1 read, subtract of the old message
   input wire [DSLOT_W-1:0] s1_slot;
-  input wire [ZLOG_W-1:0] s1_zlog;
   input wire [ZMAX-1:0] s1_old_sign;
   input wire [ZMAX*MAG_W-1:0] s1_old_mag;
   output reg [ZMAX*MIN_W-1:0] s2_mag;
@@ -100,11 +98,12 @@ module nh_dc_col #(
 
   // rotation amount
   // The previous row of the same slot is in stage 4 and writes its rotation
-  // at the end of this cycle, so its shift is taken from the pipeline.
+  // at the end of this cycle, so its shift is taken from the pipeline. The
+  // difference needs no wrap to Z, because Z divides ZMAX and the storage is
+  // Z-periodic.
   wire s4_moves = s4_write && en_s4;
   wire [SHIFT_W-1:0] rot_now = s4_moves ? shift_s4 : rot_q[p1_slot];
-  wire [SHIFT_W-1:0] zwrap = ~({SHIFT_W{1'b1}} << p1_zlog);
-  wire [SHIFT_W-1:0] amount_p1 = (p1_shift - rot_now) & zwrap;
+  wire [SHIFT_W-1:0] amount_p1 = p1_shift - rot_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +135,6 @@ module nh_dc_col #(
       .ZMAX (ZMAX),
       .WIDTH(P_W)
   ) u_rot (
-      .zlog    (s1_zlog),
       .amount  (amount_s1),
       .data_in (post_rd),
       .data_out(post_rot)

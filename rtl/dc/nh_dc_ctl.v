@@ -51,12 +51,10 @@ module nh_dc_ctl #(
     p2_row,
     p1_valid,
     p1_slot,
-    p1_zlog,
     p1_zero,
     p1_en,
     p1_shift,
     s1_slot,
-    s1_zlog,
     s1_move,
     s1_check,
     s1_tag,
@@ -139,12 +137,10 @@ module nh_dc_ctl #(
   output wire [ROW_W-1:0] p2_row;
   output wire p1_valid;
   output wire [DSLOT_W-1:0] p1_slot;
-  output wire [ZLOG_W-1:0] p1_zlog;
   output wire p1_zero;
   output wire [NB_MAX-1:0] p1_en;
   output wire [NB_MAX*SHIFT_W-1:0] p1_shift;
   output wire [DSLOT_W-1:0] s1_slot;
-  output reg [ZLOG_W-1:0] s1_zlog;
   output reg [MOVE_W-1:0] s1_move;
   output wire s1_check;
   output reg [TAG_W-1:0] s1_tag;
@@ -312,7 +308,7 @@ module nh_dc_ctl #(
                     ((st_q[issue_slot] == ST_RUN) && abt_q[issue_slot]);
 
   assign p1_valid = issue_dec || issue_rot;
-  assign p1_zlog = zlog_q[issue_slot];
+  wire [ZLOG_W-1:0] p1_zlog = zlog_q[issue_slot];
   assign p1_zero = !issue_dec || p1_first_q;
   assign p1_en = issue_rot ? {NB_MAX{1'b1}} : en_p1;
   assign p1_shift = issue_rot ? {(NB_MAX * SHIFT_W) {1'b0}} : shift_p1;
@@ -461,7 +457,6 @@ module nh_dc_ctl #(
   end
 
   always @(posedge clk) begin
-    s1_zlog <= p1_zlog;
     s1_tag <= cwd_q[issue_slot][CWD_TAG_LSB+:TAG_W];
     s1_move <= move_p1;
     s2_tag_q <= s1_tag;

@@ -267,16 +267,11 @@ module nh_dc_load #(
 
       wire [ZMAX*LLR_W-1:0] slice;
 
-      if (BLOCK < ZMAX) begin : g_part
-        assign slice = {
-          {((ZMAX - BLOCK) * LLR_W) {1'b0}}, wr_data_q[LANE*BLOCK*LLR_W+:BLOCK*LLR_W]
-        };
-      end else begin : g_full
-        assign slice = wr_data_q[LANE*BLOCK*LLR_W+:BLOCK*LLR_W];
-      end
+      // replicas of a smaller Z, see the column slice
+      assign slice = {(ZMAX / BLOCK) {wr_data_q[LANE*BLOCK*LLR_W+:BLOCK*LLR_W]}};
 
       assign word_opt[s+1] = word_opt[s] | (zsel[s] ? WORD[IWORD_W-1:0] : {IWORD_W{1'b0}});
-      assign llr_opt[s+1]  = llr_opt[s] | (zsel[s] ? slice : {(ZMAX * LLR_W) {1'b0}});
+      assign llr_opt[s+1] = llr_opt[s] | (zsel[s] ? slice : {(ZMAX * LLR_W) {1'b0}});
     end
 
     assign ld_we[c] = wr_valid_q && (word_opt[ZSIZES] == wr_word_q);
