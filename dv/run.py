@@ -41,7 +41,9 @@ CI_TESTS = [
 # minutes to verilate at ZMAX=64; dc_unit_z64 runs the full size.
 DC_UNIT_ZMAX = {"dc_unit": 16, "dc_unit_z64": 64}
 
-TOP_MODULE = "test_top"
+# top-level test modules, each in dv/tests; test names are unique across them
+TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review")
+               if (DV / "tests" / f"{m}.py").exists()]
 BUILD_JOBS = 4
 
 
@@ -202,7 +204,7 @@ def run_top(names, args, seed_plusargs, outcome):
         start = time.time()
         note = ""
         try:
-            copy.copy(runner).test(test_module=TOP_MODULE, hdl_toplevel="nh_top", testcase=[name],
+            copy.copy(runner).test(test_module=TOP_MODULES, hdl_toplevel="nh_top", testcase=[name],
                                    seed=args.seed, plusargs=seed_plusargs, extra_env=env,
                                    build_dir=build_dir, test_dir=test_dir, results_xml=str(xml),
                                    log_file=test_dir / "sim.log")
