@@ -42,7 +42,7 @@ CI_TESTS = [
 DC_UNIT_ZMAX = {"dc_unit": 16, "dc_unit_z64": 64}
 
 # top-level test modules, each in dv/tests; test names are unique across them
-TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review")
+TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs")
                if (DV / "tests" / f"{m}.py").exists()]
 BUILD_JOBS = 4
 
