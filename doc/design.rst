@@ -260,7 +260,13 @@ bank still holds the previous codeword's messages.
 
 Each of the 64 column slices holds the posteriors of its column for the four
 slots, rotated by the shift of the last row that touched the column, with a
-per-slot record of that rotation. Check-node groups of eight each take all 64
+per-slot record of that rotation. A lifting size below ``ZMAX`` is stored
+Z-periodic: load writes each column's ``Z`` values ``ZMAX / Z`` times over, so
+a rotation by any amount is a plain ``ZMAX``-entry barrel shift (one 2:1 stage
+per shift bit) that needs no knowledge of ``Z``, and the replicas stay equal
+through every row. The check nodes at and above ``Z`` compute the same messages
+as their originals, and the ``Z`` mask keeps them out of the parity and the
+sign-change checks. Unload reads the first ``Z`` entries. Check-node groups of eight each take all 64
 columns with the row's enable mask. Messages are stored compressed: the two
 offset magnitudes, the index of the first minimum and the signs of the enabled
 edges in column order, with the burst tag for an assertion.
