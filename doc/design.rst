@@ -266,8 +266,9 @@ a rotation by any amount is a plain ``ZMAX``-entry barrel shift (one 2:1 stage
 per shift bit) that needs no knowledge of ``Z``, and the replicas stay equal
 through every row. The check nodes at and above ``Z`` compute the same messages
 as their originals, and the ``Z`` mask keeps them out of the parity and the
-sign-change checks. Unload reads the first ``Z`` entries. Check-node groups of eight each take all 64
-columns with the row's enable mask. Messages are stored compressed: the two
+sign-change checks. Unload reads the first ``Z`` entries.
+
+Check-node groups of eight each take all 64 columns with the row's enable mask. Messages are stored compressed: the two
 offset magnitudes, the index of the first minimum and the signs of the enabled
 edges in column order, with the burst tag for an assertion.
 
