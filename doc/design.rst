@@ -268,9 +268,10 @@ through every row. The check nodes at and above ``Z`` compute the same messages
 as their originals, and the ``Z`` mask keeps them out of the parity and the
 sign-change checks. Unload reads the first ``Z`` entries.
 
-Check-node groups of eight each take all 64 columns with the row's enable mask. Messages are stored compressed: the two
-offset magnitudes, the index of the first minimum and the signs of the enabled
-edges in column order, with the burst tag for an assertion.
+Check-node groups of eight each take all 64 columns with the row's enable
+mask. Messages are stored compressed: the two offset magnitudes, the index of
+the first minimum and the signs of the enabled edges in column order, with the
+burst tag for an assertion.
 
 Iteration scheduler
 -------------------
