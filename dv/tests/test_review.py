@@ -1,0 +1,443 @@
+"""Top-level tests of the failing cases in the design review."""
+
+import os
+import zlib
+from dataclasses import dataclass
+
+import cocotb
+import numpy as np
+
+from nh_model import codes
+from nh_model.cut import cut, transmitted_positions
+
+from tb import regmap as rm
+from tb.env import Env
+from tb.line import D64, FULL_RATE, LANES
+
+SEED = int(os.environ.get("NH_SEED", "1"))
+ZMAX = int(os.environ.get("NH_ZMAX", "64"))
+RAM_WORD = 4 * ZMAX
+
+
+def named_seed(name):
+    return SEED * 100003 + zlib.crc32(name.encode()) % 100000
+
+
+async def bring_up(dut, name, codes_to_load=(), frame=3, **kwargs):
+    env = Env(dut, named_seed(name), **kwargs)
+    await env.start()
+    ident = await env.fw.read(rm.ID)
+    assert ident == rm.ID_VALUE, f"ID reads {ident:#x}"
+    await env.sync(frame, wait=False)
+    for slot, code in codes_to_load:
+        await env.fw.load_code(slot, code)
+    await env.synced()
+    return env
+
+
+async def settle_grants(env):
+    while env.mac.pending():
+        await env.cycles(20)
+    await env.cycles(60)
+
+
+# shortening gap geometry
+@dataclass(frozen=True)
+class GapWord:
+    """The aligned input word in which a codeword jumps over its shortened positions.
+
+    lane is the lane of position K, offset the first shortened position within
+    its RAM word, touched and completed count the codeword's RAM words that
+    the input word writes to and finishes, and skipped counts the RAM words
+    that lie wholly in the gap.
+    """
+
+    lane: int
+    offset: int
+    touched: int
+    completed: int
+    skipped: int
+
+    @property
+    def kind(self):
+        return (self.touched, self.completed)
+
+
+def gap_word(code, p, s, start):
+    n, k = code.n, code.k
+    gap = k - s
+    jump = start + gap - p
+    lane = jump % LANES
+    word = jump - lane
+    pre_first = gap - (jump - max(start, word))
+    post_last = k + min(word + LANES, start + n - p - s) - jump - 1
+    segments = [(k, post_last)]
+    if pre_first < gap:
+        segments.append((pre_first, gap - 1))
+
+    def last_sent(ram):
+        top = min((ram + 1) * RAM_WORD, n) - 1
+        if top >= k:
+            return top
+        last = min(top, gap - 1)
+        return last if last >= max(p, ram * RAM_WORD) else None
+
+    touched = set()
+    for a, b in segments:
+        touched.update(range(a // RAM_WORD, b // RAM_WORD + 1))
+    completed = 0
+    for ram in touched:
+        last = last_sent(ram)
+        if last is not None and any(a <= last <= b for a, b in segments):
+            completed += 1
+    skipped = max(0, k // RAM_WORD - -(-gap // RAM_WORD))
+    return GapWord(lane, gap % RAM_WORD, len(touched), completed, skipped)
+
+
+def burst_gaps(code, p, s, words):
+    layout = cut(code.n, code.k, p, s, words)
+    return layout, [gap_word(code, p, layout.shortening(j), layout.start(j))
+                    for j in range(layout.count) if layout.shortening(j)]
+
+
+def word_completions(code, p, s, words):
+    """Most RAM words that one input word finishes, over all codewords of a burst."""
+    layout = cut(code.n, code.k, p, s, words)
+    finished = []
+    for j in range(layout.count):
+        pos = transmitted_positions(code.n, code.k, p, layout.shortening(j))
+        word = (layout.start(j) + np.arange(len(pos))) // LANES
+        ram = pos // RAM_WORD
+        last = np.append(np.flatnonzero(np.diff(ram)), len(ram) - 1)
+        finished.append(word[last])
+    _, counts = np.unique(np.concatenate(finished), return_counts=True)
+    return int(counts.max())
+
+
+def words_for(code, p, s, full, extra):
+    """Payload words for full codewords of shortening s, followed by a shortened last one when extra."""
+    n_tx = code.n - p - s
+    words = -(-(full * n_tx) // LANES)
+    if extra:
+        words = -(-(full * n_tx + code.n - code.k + 1) // LANES)
+    return words
+
+
+def max_puncture(code):
+    # Puncturing more than one block column leaves the team's codes stuck
+    # even without noise, and slow codewords would overflow ingest at full rate.
+    return code.z
+
+
+def hazard_cases(code):
+    """One burst (p, s, words) for each kind of gap word, the rarest ones included.
+
+    The gap starts one RAM word below the RAM word of K, so it crosses a RAM
+    boundary, and every offset of the gap is tried with every puncturing up to
+    one block column and with the gap in each of the first four codewords.
+    """
+    k, n = code.k, code.n
+    found = {}
+    base = (k // RAM_WORD - 1) * RAM_WORD
+    for offset in range(RAM_WORD if base >= 0 else 0):
+        gap = base + offset
+        s = k - gap
+        for p in range(max_puncture(code) + 1):
+            n_tx = n - p - s
+            if gap <= p or s <= 0 or n_tx < LANES:
+                continue
+            for j in range(MAX_CODEWORDS):
+                kind = gap_word(code, p, s, j * n_tx).kind
+                if kind not in found or (j, p) < found[kind][0]:
+                    found[kind] = ((j, p), (p, s, words_for(code, p, s, j + 1, False)))
+    hazards = {kind: burst for kind, (_, burst) in found.items()}
+
+    # Where the parity part is shorter than an input word, one input word can
+    # end one codeword and start the next with several RAM words finished in
+    # each, so we look for the most RAM words that one input word can finish.
+    if n - k < LANES:
+        step = max(1, k // 256)
+        for p in (0, max_puncture(code) // 2, max_puncture(code)):
+            for s in range(1, k - p, step):
+                if n - p - s < LANES:
+                    continue
+                for full in (2, 3):
+                    words = words_for(code, p, s, full, True)
+                    if cut(n, k, p, s, words).count > MAX_CODEWORDS:
+                        continue
+                    kind = ("word", word_completions(code, p, s, words))
+                    if kind[1] >= 3 and kind not in hazards:
+                        hazards[kind] = (p, s, words)
+
+    # Trains of the shortest codewords, each a few input words long, so that
+    # RAM words finish in nearly every input word of the burst.
+    for extra in (0, 7, 56, 120):
+        n_tx = max(LANES, n - k + 1) + extra
+        s = n - n_tx
+        if 0 < s < k:
+            hazards[("train", n_tx)] = (0, s, words_for(code, 0, s, TRAIN_CODEWORDS, False))
+    return hazards
+
+
+@dataclass
+class SweepCover:
+    lanes: set
+    offsets: set
+    kinds: set
+    flags: set
+
+    @classmethod
+    def empty(cls):
+        return cls(set(), set(), set(), set())
+
+    def gain(self, gaps, p, layout, want_offsets, want_kinds):
+        new = SweepCover.empty()
+        self.add(gaps, p, layout, into=new)
+        return (len(new.lanes - self.lanes) + len((new.offsets - self.offsets) & want_offsets)
+                + 8 * len((new.kinds - self.kinds) & want_kinds) + 4 * len(new.flags - self.flags))
+
+    def add(self, gaps, p, layout, into=None):
+        into = self if into is None else into
+        for g in gaps:
+            into.lanes.add(g.lane)
+            into.offsets.add(g.offset)
+            into.kinds.add(g.kind)
+            if g.skipped >= 2:
+                into.flags.add("heavy")
+        if p:
+            into.flags.add("punctured")
+        if layout.extra and layout.s_last > layout.s:
+            into.flags.add("last")
+
+
+SWEEP_FLAGS = {"heavy", "punctured", "last"}
+MAX_CODEWORDS = 4
+TRAIN_CODEWORDS = 6
+
+
+def sweep_plan(code, rng, offset_stride, limit):
+    """Bursts (p, s, words) whose gap words cover every lane, the RAM offsets at the stride and every kind.
+
+    Where the parity part is shorter than an input word, some lanes cannot be
+    reached with four codewords to a burst, so lanes are not required there.
+    """
+    k, n, z = code.k, code.n, code.z
+    hazards = hazard_cases(code)
+    want_lanes = set(range(LANES)) if n - k >= LANES else set()
+    want_offsets = set(range(0, RAM_WORD, offset_stride)) & {gap % RAM_WORD for gap in range(1, k)}
+    want_kinds = set(hazards)
+    want_flags = SWEEP_FLAGS if k >= 3 * RAM_WORD else SWEEP_FLAGS - {"heavy"}
+    cover = SweepCover.empty()
+    plan = []
+
+    def take(p, s, words):
+        layout, gaps = burst_gaps(code, p, s, words)
+        cover.add(gaps, p, layout)
+        if layout.count >= TRAIN_CODEWORDS:
+            cover.kinds.add(("train", layout.n_tx))
+        if n - k < LANES:
+            cover.kinds.add(("word", word_completions(code, p, s, words)))
+        plan.append((p, s, words))
+
+    for kind, burst in sorted(hazards.items(), key=str):
+        if kind[0] in ("word", "train") or kind[0] >= 3:
+            take(*burst)
+
+    def candidate():
+        p = 0 if rng.random() < 0.7 else int(rng.integers(1, max_puncture(code) + 1))
+        missing = sorted(want_offsets - cover.offsets)
+        if missing and rng.random() < 0.7:
+            offset = missing[int(rng.integers(len(missing)))]
+            top = (k - p - 1 - offset) // RAM_WORD
+            gap = RAM_WORD * int(rng.integers(0, top + 1)) + offset if top >= 0 else k - 1
+        else:
+            gap = int(rng.integers(p + 1, k))
+        s = k - gap
+        if rng.random() < 0.3:
+            lanes = sorted(set(range(LANES)) - cover.lanes)
+            p_lane = (gap - lanes[int(rng.integers(len(lanes)))]) % LANES if lanes else LANES
+            if p_lane <= max_puncture(code):
+                p = p_lane
+        if gap <= p or s <= 0 or n - p - s < LANES:
+            return None
+        full = int(rng.integers(1, MAX_CODEWORDS))
+        words = words_for(code, p, s, full, rng.random() < 0.6)
+        layout = cut(n, k, p, s, words)
+        if not 0 < layout.count <= MAX_CODEWORDS:
+            return None
+        return p, s, words
+
+    def done():
+        return (want_lanes <= cover.lanes and want_offsets <= cover.offsets
+                and want_kinds <= cover.kinds and want_flags <= cover.flags)
+
+    stalls = 0
+    while not done() and len(plan) < limit and stalls < 200:
+        best, best_gain = None, 0
+        for _ in range(24):
+            c = candidate()
+            if c is None:
+                continue
+            layout, gaps = burst_gaps(code, *c)
+            g = cover.gain(gaps, c[0], layout, want_offsets, want_kinds)
+            if g > best_gain:
+                best, best_gain = c, g
+        if best is None:
+            stalls += 1
+            continue
+        take(*best)
+    return plan, (want_lanes, want_offsets, want_kinds, want_flags)
+
+
+# Random codes of the sweep: (rows, columns, seed). k192 puts K at three
+# quarters of a RAM word, which the team's codes never do, and the four- and seven-row
+# codes have a parity part shorter than one input word.
+SWEEP_RANDOM_CODES = {"k192": (12, 63, 192), "m7k720": (7, 52, 0), "m4k672": (4, 25, 672)}
+
+
+def sweep_code(name, z):
+    z = min(z, ZMAX)
+    if name in SWEEP_RANDOM_CODES:
+        rows, columns, seed = SWEEP_RANDOM_CODES[name]
+        return codes.random_code(np.random.default_rng(seed), rows, columns, z, name=name)
+    return codes.load(name, z)
+
+
+class LevelProbe:
+    """Reads STATUS back to back and keeps the ingest level of each read with its cycle."""
+
+    def __init__(self, env):
+        self.env = env
+        self.samples = []
+        self.running = True
+
+    async def run(self):
+        while self.running:
+            status = await self.env.fw.read(rm.STATUS)
+            self.samples.append((self.env.engine.cycle, (status >> 8) & 0xF))
+
+    def highest(self, first, last):
+        levels = [level for cycle, level in self.samples if first <= cycle <= last]
+        return max(levels) if levels else None
+
+
+def profile_key(item):
+    slot, code, p, s, words = item
+    return slot, p, s
+
+
+async def run_sweep(dut, name, groups, stride, limit):
+    # Full line rate and codewords that converge in one or two iterations, so
+    # the decoder keeps up between bursts and any overflow comes from ingest.
+    env = await bring_up(dut, name, rate=FULL_RATE, frame_words=1024, ready_prob=1.0, stall_prob=0.0,
+                         allow_forced_stop=True)
+    rng = np.random.default_rng(named_seed(name))
+    probe = LevelProbe(env)
+    cocotb.start_soon(probe.run())
+    geometry = {}
+    covers = {}
+    onu = 0
+    for group in groups:
+        group_codes = [sweep_code(*entry) for entry in group]
+        for slot, code in enumerate(group_codes):
+            await env.fw.load_code(slot, code)
+        queue = []
+        for slot, code in enumerate(group_codes):
+            plan, want = sweep_plan(code, rng, stride, limit)
+            covers[(code.name, code.z)] = (SweepCover.empty(), *want)
+            env.log.info(f"sweep {code.name} Z={code.z}: {len(plan)} bursts")
+            queue += [(slot, code, *burst) for burst in plan]
+        order = rng.permutation(len(queue))
+        queue = [queue[i] for i in order]
+
+        previous = 0
+        while queue:
+            batch, profiles = [], {}
+            while queue and (len(profiles) < rm.PROFILES or profile_key(queue[0]) in profiles):
+                item = queue.pop(0)
+                profiles.setdefault(profile_key(item), len(profiles))
+                batch.append(item)
+            await settle_grants(env)
+            for (slot, p, s), number in profiles.items():
+                await env.fw.set_profile(number, D64, max_err=8, puncture=p, shorten=s, window=4,
+                                         code_slot=slot)
+            await env.cycles(60)
+            for slot, code, p, s, words in batch:
+                while env.frames_ahead(env.epoch.line.plan_end // LANES + 600) > 5:
+                    await env.cycles(50)
+                plan = env.burst(onu % 256, profiles[(slot, p, s)], code, words, D64, puncture=p,
+                                 shorten=s, window=4, gap_bits=LANES * 30 * previous,
+                                 magnitude=(3, 7) if p else (1, 7))
+                geometry[id(plan.txn)] = (code, p, s, words)
+                previous = cut(code.n, code.k, p, s, words).count
+                onu += 1
+        await settle_grants(env)
+        await env.drain()
+
+    probe.running = False
+    errors = env.check()
+    overflow = {rec.burst for rec in env.epoch.records if rec.aborted and rec.cause == rm.CAUSE_OVERFLOW}
+    failing = []
+    for pred in env.predictions:
+        if not pred.accepted or pred.lock < 0:
+            continue
+        code, p, s, words = geometry[id(pred.grant)]
+        layout, gaps = burst_gaps(code, p, s, words)
+        cover = covers[(code.name, code.z)][0]
+        cover.add(gaps, p, layout)
+        if layout.count >= TRAIN_CODEWORDS:
+            cover.kinds.add(("train", layout.n_tx))
+        if code.n - code.k < LANES:
+            cover.kinds.add(("word", word_completions(code, p, s, words)))
+        if pred.burst in overflow or any(pred.describe() in text for text in errors):
+            cycles = env.epoch.word_cycle
+            level = probe.highest(cycles[pred.lock // LANES], cycles[min(pred.lock // LANES + words,
+                                                                         len(cycles) - 1)])
+            failing.append(f"{code.name} Z={code.z} p={p} s={s} words={words} count={layout.count} "
+                           f"s'={layout.s_last}, ingest level read during the payload at most {level}: "
+                           "gap words (lane, offset, touched, completed) "
+                           + ", ".join(f"({g.lane}, {g.offset}, {g.touched}, {g.completed})" for g in gaps))
+    for text in failing:
+        env.log.error(f"failing geometry: {text}")
+    for (code_name, z), (cover, want_lanes, want_offsets, want_kinds, want_flags) in covers.items():
+        env.log.info(f"sweep {code_name} Z={z}: {len(cover.lanes)} lanes, {len(cover.offsets)} RAM offsets, "
+                     f"gap words {sorted(cover.kinds, key=str)}")
+        missing = []
+        if not want_lanes <= cover.lanes:
+            missing.append(f"lanes {sorted(want_lanes - cover.lanes)}")
+        if not want_offsets <= cover.offsets:
+            missing.append(f"RAM offsets {sorted(want_offsets - cover.offsets)}")
+        if not want_kinds <= cover.kinds:
+            missing.append(f"gap words {sorted(want_kinds - cover.kinds, key=str)}")
+        if not want_flags <= cover.flags:
+            missing.append(f"cases {sorted(want_flags - cover.flags)}")
+        if missing:
+            errors.append(f"sweep of {code_name} Z={z} did not reach " + "; ".join(missing))
+    overflows = await env.fw.read(rm.CNT_OVERFLOW)
+    if overflows:
+        errors.append(f"CNT_OVERFLOW reads {overflows}, {len(overflow)} bursts aborted on overflow")
+    env.log.info(f"scoreboard: {env.scoreboard.tally.line()}")
+    for text in errors[:40]:
+        env.log.error(text)
+    assert not errors, f"{len(errors)} check failures, {len(failing)} failing geometries, first: {errors[0]}"
+
+
+SWEEP_GROUPS = [
+    [("r81", 64), ("r81", 32)],
+    [("r81", 16), ("k192", 64)],
+    [("r50", 16), ("m7k720", 16)],
+    [("m4k672", 32)],
+]
+SWEEP_GROUPS_FULL = SWEEP_GROUPS + [[("r50", 64), ("r50", 32)]]
+
+
+@cocotb.test()
+async def test_shortening_sweep(dut):
+    """Shortening gap at every lane and every fourth RAM offset, the rarest gap words and trains of short codewords."""
+    await run_sweep(dut, "test_shortening_sweep", SWEEP_GROUPS, stride=4, limit=120)
+
+
+@cocotb.test()
+async def test_shortening_sweep_full(dut):
+    """Shortening gap at every lane and every RAM offset, over more codes."""
+    await run_sweep(dut, "test_shortening_sweep_full", SWEEP_GROUPS_FULL, stride=1, limit=240)
