@@ -441,3 +441,103 @@ async def test_shortening_sweep(dut):
 async def test_shortening_sweep_full(dut):
     """Shortening gap at every lane and every RAM offset, over more codes."""
     await run_sweep(dut, "test_shortening_sweep_full", SWEEP_GROUPS_FULL, stride=1, limit=240)
+
+
+def finish_cycles(env):
+    """Cycle at which each record's packet completed, keyed by (burst, index)."""
+    finished = {}
+    deliver = env.sink.on_record
+
+    def on_record(rec):
+        finished[(rec.burst, rec.index)] = env.engine.cycle
+        deliver(rec)
+
+    env.sink.on_record = on_record
+    return finished
+
+
+async def hold_packet_across(env, onu, collision_word, lead_words, hold_words):
+    """Stall the sink on a packet of onu that is on the output when the collision word arrives.
+
+    From lead_words before the collision word we wait for a packet of the
+    burst whose record beat has left, then hold out_tready low until
+    hold_words after it. Returns the held record, or None when no packet of
+    the burst was on the output in time.
+    """
+    sink, pma = env.sink, env.pma
+    while pma.next_word < collision_word - lead_words:
+        await env.cycles(1)
+    held = None
+    while pma.next_word < collision_word - 2:
+        packet = sink.packet
+        if packet is not None and packet[0].onu == onu and not packet[0].aborted:
+            held = packet[0]
+            sink.stall = 1 << 30
+            break
+        await env.cycles(1)
+    if held is None:
+        return None
+    while pma.next_word < collision_word + hold_words:
+        await env.cycles(1)
+    sink.stall = 0
+    return held
+
+
+@cocotb.test()
+async def test_abort_in_payload(dut):
+    """Collisions that land while a payload of the aborted burst is on the output, with backpressure."""
+    code = codes.r81(min(64, ZMAX))
+    env = await bring_up(dut, "test_abort_in_payload", [(0, code)], ready_prob=0.6, stall_prob=0.01)
+    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
+    finished = finish_cycles(env)
+    failures = []
+    cases = []
+    for number, back_words in enumerate((150, 95, 200)):
+        # The next burst's window opens back_words before its delimiter, which
+        # sits right after the long burst, so it opens inside the long payload.
+        window = back_words + 4
+        await env.fw.set_profile(1, D64, max_err=8, window=window, code_slot=0)
+        await env.cycles(60)
+        onu = 60 + number
+        long_burst = env.burst(onu, 0, code, (10 * code.n) // LANES, D64, window=4)
+        follower = env.burst(onu + 10, 1, code, (2 * code.n) // LANES, D64, window=window, collide=True,
+                             back_words=back_words)
+        collision_word = follower.open_word
+        if collision_word > long_burst.last_word:
+            failures.append(f"case {number}: window at word {collision_word} opens after the payload")
+            continue
+        held = await hold_packet_across(env, onu, collision_word, lead_words=40, hold_words=25)
+        cases.append((number, onu, collision_word, held))
+        await settle_grants(env)
+        await env.drain()
+
+    errors = env.check()
+    by_burst = {}
+    for rec in env.epoch.records:
+        by_burst.setdefault(rec.onu, []).append(rec)
+    for number, onu, collision_word, held in cases:
+        if held is None:
+            failures.append(f"case {number}: no packet of onu {onu} was on the output before the collision")
+            continue
+        collision_cycle = env.epoch.word_cycle[collision_word]
+        recs = by_burst.get(onu, [])
+        done = finished.get((held.burst, held.index))
+        env.log.info(f"case {number}: codeword {held.index} record at cycle {held.cycle}, collision word at "
+                     f"cycle {collision_cycle}, last beat at cycle {done}; records "
+                     + " ".join(f"{r.index}{'A' if r.aborted else ''}" for r in recs))
+        if done is None or not held.cycle < collision_cycle < done:
+            failures.append(f"case {number}: held packet did not span the collision")
+        for rec in recs:
+            if rec.index <= held.index and rec.aborted:
+                failures.append(f"case {number}: codeword {rec.index} aborted although its record had left "
+                                f"before the collision: {rec.brief()}")
+            if rec.index > held.index and not (rec.aborted and rec.cause == rm.CAUSE_COLLISION):
+                failures.append(f"case {number}: codeword {rec.index} after the held packet is not aborted "
+                                f"on the collision: {rec.brief()}")
+    collisions = await env.fw.read(rm.CNT_COLLISION)
+    if collisions != len(cases):
+        failures.append(f"CNT_COLLISION reads {collisions}, expected {len(cases)}")
+    errors += failures
+    for text in errors[:40]:
+        env.log.error(text)
+    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
