@@ -259,7 +259,7 @@ class Env:
     def burst(self, onu, profile, code, words, delim, puncture=0, shorten=0, window=8,
               ebn0_db=None, lane=None, gap_bits=0, preamble_bits=32, back_words=None,
               after=None, magnitude=(1, 7), open_word=None, txn=None, collide=False,
-              corrupt=False, lead_words=0):
+              corrupt=False, lead_words=0, codeword_ebn0=None):
         """Place one burst on the line after the previous one and post its grant.
 
         The window opens at the word after the previous burst's last payload
@@ -268,7 +268,7 @@ class Env:
         previous payload, and with corrupt the delimiter is sent inverted.
         """
         image = build_burst(self.rng, code, puncture, shorten, words, delim, preamble_bits,
-                            ebn0_db, magnitude)
+                            ebn0_db, magnitude, codeword_ebn0)
         lo = image.preamble_bits
         if corrupt:
             image.llr[lo:lo + delim.length] = -image.llr[lo:lo + delim.length].clip(-7, 7)

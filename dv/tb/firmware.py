@@ -85,6 +85,14 @@ class Firmware:
             await self.write(rm.SC_CAP, cap)
             self.env.epoch.cap = cap
 
+    async def set_scheduler(self, credit=None, pool_max=None, soft_mark=None, high_mark=None,
+                            quantum=None):
+        for addr, value in ((rm.SC_POOL_CREDIT, credit), (rm.SC_POOL_MAX, pool_max),
+                            (rm.SC_SOFT_MARK, soft_mark), (rm.SC_HIGH_MARK, high_mark),
+                            (rm.SC_QUANTUM, quantum)):
+            if value is not None:
+                await self.write(addr, value)
+
     # frame counter
     async def frame_next(self, frame):
         op = await self.write(rm.FRAME_NEXT, frame & 0xF)

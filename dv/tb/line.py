@@ -70,6 +70,10 @@ def modulate(rng, bits, ebn0_db=None, rate=1.0, magnitude=(1, 7)):
     return channel.quantize(channel.bpsk_awgn(rng, bits, ebn0_db, rate))
 
 
+# channel of a codeword whose LLRs are drawn at random, so it cannot converge
+RANDOM_LLRS = "random"
+
+
 @dataclass
 class Codeword:
     index: int
@@ -103,7 +107,9 @@ class BurstImage:
 
 
 def build_burst(rng, code, puncture, shorten, words, delim, preamble_bits=32,
-                ebn0_db=None, magnitude=(1, 7)):
+                ebn0_db=None, magnitude=(1, 7), codeword_ebn0=None):
+    """Burst image. codeword_ebn0, when given, sets the channel of each codeword
+    on its own (None for noise free, RANDOM_LLRS for LLRs that carry nothing)."""
     layout = cut(code.n, code.k, puncture, shorten, words)
     payload = rng.integers(0, 2, size=LANES * words, dtype=np.uint8)
     codewords = []
@@ -117,6 +123,17 @@ def build_burst(rng, code, puncture, shorten, words, delim, preamble_bits=32,
     bits = np.concatenate([preamble(preamble_bits), delim.bits(), payload])
     rate = (code.k - shorten) / max(code.n - puncture - shorten, 1)
     llr = modulate(rng, bits, ebn0_db, rate, magnitude)
+
+    # per-codeword channels over the burst's own
+    if codeword_ebn0 is not None:
+        head = preamble_bits + delim.length
+        for j, ebn0 in enumerate(codeword_ebn0[:layout.count]):
+            lo = head + layout.start(j)
+            hi = lo + layout.length(j)
+            if ebn0 is RANDOM_LLRS:
+                llr[lo:hi] = rng.integers(LLR_MIN, LLR_MAX + 1, size=hi - lo)
+            else:
+                llr[lo:hi] = modulate(rng, bits[lo:hi], ebn0, rate, magnitude)
     return BurstImage(code, puncture, shorten, words, delim, preamble_bits, bits, llr, codewords)
 
 
@@ -190,6 +207,16 @@ class ValidPattern:
 
 FULL_RATE = 0.965
 QUARTER_RATE = 0.25
+
+# A full-size codeword (16,384 bits) arrives every 118 cycles at FULL_RATE.
+# The decoder's time per codeword does not depend on Z, so a test with
+# smaller codewords keeps the same decoder load at this fraction of the line.
+FULL_CODEWORD_BITS = 16384
+
+
+def codeword_rate(bits_per_codeword):
+    """Valid-word rate at which codewords of this many transmitted bits come every 118 cycles."""
+    return FULL_RATE * bits_per_codeword / FULL_CODEWORD_BITS
 
 
 def pack_word(llr):

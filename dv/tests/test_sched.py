@@ -1,0 +1,308 @@
+"""Top-level tests of the iteration scheduler: floor, cap, pool, soft mark and deficit round robin."""
+
+import os
+import zlib
+
+import cocotb
+
+from nh_model import codes
+
+from tb import regmap as rm
+from tb.env import Env
+from tb.line import D64, FULL_RATE, LANES, RANDOM_LLRS, codeword_rate
+from tb.sched import Budget, Contender, LevelWatch, decoded, onu_extras, outcomes, wait_in_flight
+
+SEED = int(os.environ.get("NH_SEED", "1"))
+ZMAX = int(os.environ.get("NH_ZMAX", "64"))
+
+# Eb/N0 of codewords that never converge, and of codewords that converge in two to four iterations
+NOISY = 1.0
+CLEAN = 4.5
+
+AMPLE_CREDIT = 0xFFF
+AMPLE_POOL = 0xFFFF
+
+
+def test_seed(name):
+    return SEED * 100003 + zlib.crc32(name.encode()) % 100000
+
+
+async def bring_up(dut, name, code, shorten=0, **kwargs):
+    env = Env(dut, test_seed(name), **kwargs)
+    await env.start()
+    ident = await env.fw.read(rm.ID)
+    assert ident == rm.ID_VALUE, f"ID reads {ident:#x}"
+    await env.sync(3, wait=False)
+    await env.fw.load_code(0, code)
+    await env.synced()
+    await env.fw.set_profile(0, D64, max_err=8, shorten=shorten, window=4, code_slot=0)
+    return env
+
+
+def burst_words(code, count, shorten=0):
+    """Payload words that carry exactly count codewords, the rest being padding."""
+    n_tx = code.n - shorten
+    words = -(-count * n_tx // LANES)
+    assert LANES * words - count * n_tx <= code.n - code.k
+    return words
+
+
+async def send(env, code, bursts, in_flight):
+    """Send (onu, channels) bursts, each only once no more than in_flight codewords would be outstanding."""
+    for onu, channels in bursts:
+        await wait_in_flight(env, in_flight - len(channels))
+        env.burst(onu, 0, code, burst_words(code, len(channels)), D64, window=4,
+                  codeword_ebn0=channels)
+    while env.mac.pending():
+        await env.cycles(20)
+    await env.drain()
+
+
+def check_counts(env, want, failures, what):
+    """want(d) gives the iteration count that the rules fix for decoded codeword d."""
+    seen = decoded(env)
+    for d in seen:
+        count = want(d)
+        if count is None:
+            continue
+        converged = d.converges != 0 and d.converges <= count
+        if d.record.iters != count or d.record.failed == converged:
+            failures.append(f"{what}: expected {count} iterations, "
+                            f"{'converged' if converged else 'failed'}: {d.describe()}")
+    return seen
+
+
+async def finish(env, failures):
+    errors = env.check() + failures
+    for text in errors[:40]:
+        env.log.error(text)
+    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+
+
+def mixed_bursts(noisy_onus, clean_onus):
+    """Bursts of one or two codewords: never-converging ones from the noisy ONUs, clean ones from the rest."""
+    return [
+        (noisy_onus[0], [NOISY]),
+        (clean_onus[0], [CLEAN]),
+        (noisy_onus[1], [NOISY]),
+        (noisy_onus[0], [RANDOM_LLRS]),
+        (clean_onus[1], [CLEAN, None]),
+        (noisy_onus[1], [NOISY, CLEAN]),
+        (clean_onus[2], [None]),
+        (noisy_onus[0], [CLEAN, NOISY]),
+        (noisy_onus[1], [NOISY, NOISY]),
+        (clean_onus[0], [CLEAN]),
+    ]
+
+
+def expect_stuck(seen, bursts, failures):
+    """The stimulus must have produced the planned codewords that do not converge."""
+    planned = sum(channel in (NOISY, RANDOM_LLRS) for _, channels in bursts for channel in channels)
+    stuck = sum(1 for d in seen if not d.converges)
+    if stuck < planned - 1:
+        failures.append(f"stimulus: {stuck} codewords do not converge, {planned} planned")
+
+
+@cocotb.test()
+async def test_sched_pool_to_cap(dut):
+    """Ample pool credit and a low ingest level: every codeword that does not converge runs to SC_CAP."""
+    code = codes.r81(min(32, ZMAX))
+    env = await bring_up(dut, "test_sched_pool_to_cap", code, rate=codeword_rate(code.n))
+    await env.fw.set_scheduler(credit=AMPLE_CREDIT, pool_max=AMPLE_POOL)
+    failures = []
+
+    # With at most two codewords outstanding, the ingest level stays below
+    # both marks and at most two ONUs ask at a time, which the round robin
+    # never refuses.
+    bursts = mixed_bursts([5, 9], [12, 20, 14])
+    await send(env, code, bursts, in_flight=2)
+    cap = env.epoch.cap
+    seen = check_counts(env, lambda d: d.converges if d.converges else cap, failures, "pool to cap")
+    expect_stuck(seen, bursts, failures)
+    await finish(env, failures)
+
+
+@cocotb.test()
+async def test_sched_no_pool(dut):
+    """Zero pool credit: codewords that do not converge stop at SC_FLOOR, and the pool holds only unused floors."""
+    code = codes.r81(min(32, ZMAX))
+    env = await bring_up(dut, "test_sched_no_pool", code, rate=codeword_rate(code.n))
+    floor, cap = 6, 12
+    await env.fw.set_budget(floor=floor, cap=cap)
+    failures = []
+
+    # no pool at all
+    await env.fw.set_scheduler(credit=0, pool_max=0)
+    bursts = mixed_bursts([3, 7], [11, 21, 30])
+    await send(env, code, bursts, in_flight=3)
+    level = await env.fw.read(rm.SC_POOL_LEVEL)
+    if level:
+        failures.append(f"SC_POOL_LEVEL reads {level} with SC_POOL_MAX at 0")
+    first = check_counts(env, lambda d: d.converges if d.converges and d.converges <= floor else floor,
+                         failures, "no pool")
+    expect_stuck(first, bursts, failures)
+
+    # Unused floors are the only credit now. A lone codeword that does not
+    # converge then takes exactly what the pool holds, up to the cap.
+    await env.fw.set_scheduler(pool_max=1024)
+    done = {(d.burst, d.index) for d in first}
+    pool = 0
+    for onu, clean in ((40, 1), (41, 3)):
+        await send(env, code, [(onu, [CLEAN] * clean)], in_flight=clean)
+        gained = [d for d in decoded(env) if (d.burst, d.index) not in done]
+        done |= {(d.burst, d.index) for d in gained}
+        pool = min(1024, pool + sum(16 * (floor - d.converges) for d in gained
+                                    if d.converges and d.converges < floor))
+        level = await env.fw.read(rm.SC_POOL_LEVEL)
+        if level != pool:
+            failures.append(f"SC_POOL_LEVEL reads {level} after {clean} clean codewords, expected {pool}")
+            pool = level
+
+        await send(env, code, [(onu, [NOISY])], in_flight=1)
+        lone = {(d.burst, d.index) for d in decoded(env)} - done
+        done |= lone
+        extra = min(cap - floor, pool // 16)
+
+        def lone_count(d, count=floor + extra, lone=lone):
+            return count if (d.burst, d.index) in lone else None
+
+        check_counts(env, lone_count, failures, f"lone codeword with {pool} in the pool")
+        pool -= 16 * extra
+        level = await env.fw.read(rm.SC_POOL_LEVEL)
+        if level != pool:
+            failures.append(f"SC_POOL_LEVEL reads {level} after a lone codeword took {extra}, expected {pool}")
+    await finish(env, failures)
+
+
+@cocotb.test()
+async def test_sched_soft_mark(dut):
+    """Ingest level at or above SC_SOFT_MARK: nothing passes the floor, and nothing stops below it."""
+    code = codes.r81(min(32, ZMAX))
+    env = await bring_up(dut, "test_sched_soft_mark", code, rate=codeword_rate(code.n))
+    await env.fw.set_scheduler(credit=AMPLE_CREDIT, pool_max=AMPLE_POOL)
+    floor = env.epoch.floor
+    failures = []
+
+    def at_floor(d):
+        return d.converges if d.converges and d.converges <= floor else floor
+
+    # A soft mark of 0 is never undercut. Three codewords outstanding keep the
+    # level below the high-water mark.
+    await env.fw.set_scheduler(soft_mark=0)
+    bursts = mixed_bursts([4, 8], [13, 22, 31])
+    await send(env, code, bursts, in_flight=3)
+    first = check_counts(env, at_floor, failures, "soft mark 0")
+    expect_stuck(first, bursts, failures)
+    done = {(d.burst, d.index) for d in first}
+
+    # One long burst keeps a slot filling, so the level is at least 1 until
+    # its last codeword arrives. Its codewords that do not converge come
+    # early, so their floor boundaries fall inside the burst.
+    await env.fw.set_scheduler(soft_mark=1)
+    channels = [NOISY, CLEAN, NOISY, NOISY, CLEAN, RANDOM_LLRS] + [CLEAN] * 8
+    watch = LevelWatch(env)
+    await env.cycles(50)
+    task = cocotb.start_soon(watch.run())
+    plan = env.burst(17, 0, code, burst_words(code, len(channels)), D64, window=4,
+                     codeword_ebn0=channels)
+    while env.mac.pending():
+        await env.cycles(20)
+    await env.drain()
+    watch.stop()
+    await task
+    second = [d for d in decoded(env) if (d.burst, d.index) not in done]
+    check_counts(env, lambda d: at_floor(d) if (d.burst, d.index) not in done else None,
+                 failures, "soft mark 1")
+
+    last_word = env.epoch.word_cycle[plan.last_word]
+    first_word = env.epoch.word_cycle[plan.lock // LANES]
+    stuck = [d for d in second if not d.converges or d.converges > floor]
+    assert len(stuck) >= 3, f"only {len(stuck)} codewords of the long burst fail to converge by the floor"
+    late = [d for d in stuck if d.record.cycle >= last_word]
+    if late:
+        failures.append(f"undecided: {len(late)} codewords finished after the burst's last word "
+                        f"(cycle {last_word}), first {late[0].describe()}")
+    levels = watch.between(first_word + 20, last_word)
+    if not levels or min(levels) < 1:
+        failures.append(f"ingest level read {min(levels, default=None)} while the burst was arriving")
+    high = await env.fw.read(rm.SC_HIGH_MARK)
+    if max(levels, default=high) >= high:
+        failures.append(f"undecided: ingest level reached {max(levels)}, the high-water mark is {high}")
+    env.log.info(f"ingest level during the long burst: {min(levels, default=-1)} to "
+                 f"{max(levels, default=-1)} over {len(levels)} reads")
+    await finish(env, failures)
+
+
+async def contest(env, code, bursts, credit, quantum=1):
+    """Two ONUs' codewords pass the floor together and share a limited pool.
+
+    Returns the failures found: the iteration counts must be one of the
+    outcomes the scheduler rules allow for some order of the boundaries, the
+    ONUs' iterations past the floor must keep the fairness bound, and the
+    pool must read what was granted less what was taken.
+    """
+    failures = []
+    floor, cap = env.epoch.floor, env.epoch.cap
+    pool_max = await env.fw.read(rm.SC_POOL_MAX)
+    start = await env.fw.read(rm.SC_POOL_LEVEL)
+    await env.fw.set_scheduler(credit=credit, quantum=quantum)
+    before = {(r.burst, r.index) for r in env.epoch.records}
+    for onu, channels in bursts:
+        env.burst(onu, 0, code, burst_words(code, len(channels)), D64, window=4, gap_bits=0,
+                  back_words=0, codeword_ebn0=channels)
+    while env.mac.pending():
+        await env.cycles(20)
+    await env.drain()
+    mine = sorted((d for d in decoded(env) if (d.burst, d.index) not in before),
+                  key=lambda d: (d.burst, d.index))
+    count = sum(len(channels) for _, channels in bursts)
+    if len(mine) != count:
+        return [f"contest: {len(mine)} of {count} codewords decoded"]
+
+    contenders = [Contender(d.onu, d.converges) for d in mine]
+    pool = min(pool_max, start + credit * count)
+    budget = Budget(floor=floor, cap=cap, quantum=quantum, pool=pool, pool_max=pool_max)
+    allowed = outcomes(contenders, budget, max_offset=1)
+    got = tuple(d.record.iters for d in mine)
+    text = ", ".join(f"onu {d.onu} {d.record.iters}" for d in mine)
+    env.log.info(f"contest for {pool // 16} pool iterations: {text}")
+    if got not in allowed:
+        failures.append(f"contest for {pool} in the pool: iterations {text}, the rules allow only "
+                        f"{sorted(allowed)}")
+
+    # fairness bound
+    extras = onu_extras(contenders, got, floor)
+    per_onu = {}
+    for c in contenders:
+        per_onu[c.onu] = per_onu.get(c.onu, 0) + 1
+    bound = quantum + max(per_onu.values())
+    spread = max(extras.values()) - min(extras.values())
+    if len(extras) == 2 and spread > bound:
+        failures.append(f"contest: iterations past the floor per ONU {extras} differ by {spread}, "
+                        f"bound {bound}")
+
+    left = await env.fw.read(rm.SC_POOL_LEVEL)
+    taken = sum(max(0, n - floor) for n in got)
+    if left != pool - 16 * taken:
+        failures.append(f"contest: SC_POOL_LEVEL reads {left} after {taken} grants from {pool}, "
+                        f"expected {pool - 16 * taken}")
+    return failures
+
+
+@cocotb.test()
+async def test_sched_fairness(dut):
+    """Two noisy ONUs share a limited pool within the deficit round robin's fairness bound."""
+    code = codes.r81(16)
+
+    # Short codewords at the full line rate reach the decoder a few cycles
+    # apart, so their floor boundaries fall within one iteration.
+    env = await bring_up(dut, "test_sched_fairness", code, rate=FULL_RATE)
+    failures = []
+    failures += await contest(env, code, [(30, [RANDOM_LLRS]), (31, [RANDOM_LLRS])], credit=88)
+    failures += await contest(env, code, [(40, [RANDOM_LLRS, RANDOM_LLRS]), (41, [RANDOM_LLRS])],
+                              credit=72)
+    failures += await contest(env, code, [(50, [RANDOM_LLRS]), (51, [RANDOM_LLRS, RANDOM_LLRS])],
+                              credit=100)
+    failures += await contest(env, code, [(60, [RANDOM_LLRS, RANDOM_LLRS]),
+                                          (61, [RANDOM_LLRS, RANDOM_LLRS])], credit=64)
+    await finish(env, failures)
