@@ -306,3 +306,16 @@ async def test_sched_fairness(dut):
     failures += await contest(env, code, [(60, [RANDOM_LLRS, RANDOM_LLRS]),
                                           (61, [RANDOM_LLRS, RANDOM_LLRS])], credit=64)
     await finish(env, failures)
+
+
+@cocotb.test()
+async def test_sched_fairness_quantum(dut):
+    """The fairness bound with SC_QUANTUM at 2, for two noisy ONUs and an ample pool."""
+    code = codes.r81(16)
+    env = await bring_up(dut, "test_sched_fairness_quantum", code, rate=FULL_RATE)
+    failures = []
+    failures += await contest(env, code, [(70, [RANDOM_LLRS]), (71, [RANDOM_LLRS])], credit=400,
+                              quantum=2)
+    failures += await contest(env, code, [(72, [RANDOM_LLRS, RANDOM_LLRS]), (73, [RANDOM_LLRS])],
+                              credit=100, quantum=2)
+    await finish(env, failures)
