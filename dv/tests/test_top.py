@@ -11,7 +11,7 @@ from nh_model import codes
 from tb import regmap as rm
 from tb.agents import read_int
 from tb.env import Env
-from tb.line import D16, D32, D64, FULL_RATE, LANES, QUARTER_RATE
+from tb.line import D16, D32, D64, FULL_RATE, LANES, QUARTER_RATE, codeword_rate
 from tb.tlm import Tlm
 
 SEED = int(os.environ.get("NH_SEED", "1"))
@@ -500,19 +500,38 @@ async def test_noisy_onu(dut):
     code = r81(32)
     noisy = set(range(NOISY))
 
-    # Only the noisy ONUs may be stopped below the floor. A quiet codeword must
-    # decode as it would in an isolated run.
-    env = await bring_up(dut, "test_noisy_onu", [(0, code)], allow_forced_stop=noisy)
+    # The decoder's time per iteration does not depend on Z, so the line runs
+    # at the rate that brings one of these codewords every 118 cycles, as a
+    # full-size codeword comes at 50 Gb/s. The scoreboard lets the noisy ONUs
+    # stop below the floor, and the checks below then refuse it at this load.
+    env = await bring_up(dut, "test_noisy_onu", [(0, code)], rate=codeword_rate(code.n),
+                         allow_forced_stop=noisy)
     await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
-    for onu in range(ONUS):
+
+    # noisy bursts spread evenly among the quiet ones
+    spots = {j * ONUS // max(NOISY, 1): j for j in range(NOISY)}
+    quiet = iter(onu for onu in range(ONUS) if onu not in noisy)
+    order = [spots[i] if i in spots else next(quiet) for i in range(ONUS)]
+    for i, onu in enumerate(order):
         env.burst(onu, 0, code, (2 * code.n) // LANES, D64, window=4,
                   ebn0_db=2.0 if onu in noisy else 4.5)
-        if onu % 16 == 15:
+        if i % 16 == 15:
             await settle_grants(env)
     await settle_grants(env)
     await env.drain()
     await env.check_statistics()
     await env.finish()
+
+    # noisy codewords past the floor
+    floor = env.epoch.floor
+    noisy_iters = [r.iters for r in env.epoch.records
+                   if r.onu in noisy and not r.aborted and r.failed]
+    env.log.info(f"iterations of failed noisy codewords: {sorted(noisy_iters)}")
+    if NOISY:
+        assert noisy_iters, "no noisy codeword was decoded"
+        below = [n for n in noisy_iters if n < floor]
+        assert not below, f"{len(below)} noisy codewords stopped below the floor at one codeword per 118 cycles"
+        assert any(n > floor for n in noisy_iters), "no noisy codeword got an iteration from the pool"
 
     # latency of quiet codewords that converge within the floor on their own
     latency = []
