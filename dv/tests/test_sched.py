@@ -162,6 +162,9 @@ async def test_sched_no_pool(dut):
         lone = {(d.burst, d.index) for d in decoded(env)} - done
         done |= lone
         extra = min(cap - floor, pool // 16)
+        env.log.info(f"lone codeword with {pool} in the pool, {extra} iterations past the floor expected")
+        if len(lone) != 1:
+            failures.append(f"{len(lone)} lone codewords decoded, expected 1")
 
         def lone_count(d, count=floor + extra, lone=lone):
             return count if (d.burst, d.index) in lone else None
