@@ -250,9 +250,12 @@ async def contest(env, code, bursts, credit, quantum=1):
     start = await env.fw.read(rm.SC_POOL_LEVEL)
     await env.fw.set_scheduler(credit=credit, quantum=quantum)
     before = {(r.burst, r.index) for r in env.epoch.records}
-    for onu, channels in bursts:
+    # The lead for grant acceptance grows with every queued grant, so the
+    # first burst goes far enough ahead that the others follow it at once.
+    for number, (onu, channels) in enumerate(bursts):
         env.burst(onu, 0, code, burst_words(code, len(channels)), D64, window=4, gap_bits=0,
-                  back_words=0, codeword_ebn0=channels)
+                  back_words=0, codeword_ebn0=channels,
+                  lead_words=0 if number else 48 * len(bursts))
     while env.mac.pending():
         await env.cycles(20)
     await env.drain()
@@ -267,7 +270,8 @@ async def contest(env, code, bursts, credit, quantum=1):
     budget = Budget(floor=floor, cap=cap, quantum=quantum, pool=pool, pool_max=pool_max)
     allowed = outcomes(contenders, budget, max_offset=1)
     got = tuple(d.record.iters for d in mine)
-    text = ", ".join(f"onu {d.onu} {d.record.iters}" for d in mine)
+    text = ", ".join(f"onu {d.onu} {d.record.iters} (record at {d.record.cycle}, "
+                     f"last word at {d.last_word_cycle})" for d in mine)
     env.log.info(f"contest for {pool // 16} pool iterations: {text}")
     if got not in allowed:
         failures.append(f"contest for {pool} in the pool: iterations {text}, the rules allow only "
@@ -280,7 +284,7 @@ async def contest(env, code, bursts, credit, quantum=1):
         per_onu[c.onu] = per_onu.get(c.onu, 0) + 1
     bound = quantum + max(per_onu.values())
     spread = max(extras.values()) - min(extras.values())
-    if len(extras) == 2 and spread > bound:
+    if len(extras) >= 2 and spread > bound:
         failures.append(f"contest: iterations past the floor per ONU {extras} differ by {spread}, "
                         f"bound {bound}")
 
@@ -321,4 +325,14 @@ async def test_sched_fairness_quantum(dut):
                               quantum=2)
     failures += await contest(env, code, [(72, [RANDOM_LLRS, RANDOM_LLRS]), (73, [RANDOM_LLRS])],
                               credit=100, quantum=2)
+    await finish(env, failures)
+
+
+@cocotb.test()
+async def test_sched_fairness_three_onus(dut):
+    """The fairness bound between any two of three noisy ONUs, at the default quantum and an ample pool."""
+    code = codes.r81(16)
+    env = await bring_up(dut, "test_sched_fairness_three_onus", code, rate=FULL_RATE)
+    failures = await contest(env, code, [(80, [RANDOM_LLRS]), (81, [RANDOM_LLRS]), (82, [RANDOM_LLRS])],
+                             credit=400)
     await finish(env, failures)
