@@ -7,8 +7,13 @@ from pathlib import Path
 
 import cocotb
 
+from nh_model import codes
+
 from tb import regmap as rm
+from tb.agents import Agent, read_int
 from tb.env import Env
+from tb.line import D32, D64, LANES
+from tb.tlm import Tlm
 
 SEED = int(os.environ.get("NH_SEED", "1"))
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
@@ -53,6 +58,30 @@ def onu_write_wait(text):
     # exactly those complaints.
     found = WAIT_TEXT.search(text)
     return bool(found) and ONU_WINDOW[0] <= int(found.group(1), 16) <= ONU_WINDOW[1]
+
+
+async def bring_up(dut, name, codes_to_load=(), frame=3, **kwargs):
+    env = Env(dut, test_seed(name), **kwargs)
+    await env.start()
+    await env.sync(frame, wait=False)
+    for slot, code in codes_to_load:
+        await env.fw.load_code(slot, code)
+    await env.synced()
+    return env
+
+
+async def settle_grants(env):
+    while env.mac.pending():
+        await env.cycles(20)
+    await env.cycles(60)
+
+
+def small_r81():
+    return codes.r81(min(16, ZMAX))
+
+
+def r50_code():
+    return codes.r50(min(64, ZMAX))
 
 
 # Register map of the specification
@@ -369,3 +398,225 @@ async def test_header_map(dut):
 
     await checks.finish()
 
+
+# PSLVERR cases
+
+
+def mapped_addresses():
+    """Every word address of the specification's register map."""
+    out = set()
+    for name, address, _, _ in spec_registers():
+        if callable(address):
+            out |= {address(i) for i in range(SPEC_COUNTS[SPEC_INDEX[name]])}
+        else:
+            out.add(address)
+    return out
+
+
+def state_addresses():
+    """Registers that hold state and do not move while the line is idle."""
+    out = [rm.FRAME_NEXT, rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.CNT_REJECT, rm.CNT_LATE, rm.CNT_COLLISION,
+           rm.CNT_OVERFLOW, rm.CNT_MISS, rm.CNT_CT_REFUSED, rm.SC_FLOOR, rm.SC_CAP, rm.SC_POOL_CREDIT,
+           rm.SC_POOL_MAX, rm.SC_SOFT_MARK, rm.SC_HIGH_MARK, rm.SC_QUANTUM, rm.SC_POOL_LEVEL, rm.STATUS,
+           rm.CT_STATUS, rm.ct_geom(0), rm.ct_geom(1), rm.CONFIG, rm.ID]
+    for n in range(rm.PROFILES):
+        out += [rm.prf_delim_lo(n), rm.prf_delim_hi(n), rm.prf_search(n), rm.prf_cut(n), rm.prf_mode(n)]
+    out += [rm.ct_row(c) for c in (0, 1, 15, 16, 33, 63)]
+    out += [rm.hist(i) for i in (0, 1, 2, 3, 8, 63)]
+    out += [rm.onu_corr(9), rm.onu_failed(9), rm.onu_miss(9), rm.onu_corr(255)]
+    return out
+
+
+async def read_state(fw, addresses):
+    return {addr: await fw.read(addr) for addr in addresses}
+
+
+def state_changes(before, after, allowed=()):
+    return [f"{addr:#06x} {before[addr]:#x} -> {after[addr]:#x}" for addr in before
+            if addr not in allowed and before[addr] != after[addr]]
+
+
+@cocotb.test()
+async def test_pslverr(dut):
+    """Every PSLVERR case of the specification leaves the registers unchanged; an access in the first cycle after reset."""
+    code, other = small_r81(), r50_code()
+
+    # Back-to-back noisy bursts can reach SC_HIGH_MARK, so forced stops are legal.
+    env = await bring_up(dut, "test_pslverr", [(0, code)], allow_forced_stop=True)
+    fw = env.fw
+    checks = Checks(env)
+    expect = checks.expect
+    state = state_addresses()
+
+    # a state away from the defaults
+    await fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
+    await fw.set_profile(2, D32, max_err=3, window=6, code_slot=1, puncture=16, shorten=40)
+    await fw.set_budget(floor=7, cap=21)
+    for addr, value in ((rm.IRQ_ENABLE, 0x15), (rm.SC_QUANTUM, 3), (rm.SC_POOL_CREDIT, 0x123),
+                        (rm.SC_POOL_MAX, 0x7777), (rm.SC_SOFT_MARK, 2), (rm.prf_delim_lo(6), 0xDEADBEEF),
+                        (rm.prf_cut(7), 0x12340567)):
+        await fw.write(addr, value)
+    for c, value in ((0, 0x1AB), (1, 0x0FF), (16, 0x100), (33, 0x155), (63, 0x1FF)):
+        await fw.write(rm.ct_row(c), value)
+        fw.ct_row[c] = value
+    reference = await read_state(fw, state)
+
+    async def check_unchanged(what, allowed=()):
+        nonlocal reference
+        now = await read_state(fw, state)
+        changes = state_changes(reference, now, allowed)
+        expect(not changes, f"{what} changed registers: {changes[:6]}")
+        reference = now
+
+    # unmapped addresses: everything below the per-ONU window, the fourth word
+    # of every ONU and a spread over the rest of the 16-bit space
+    mapped = mapped_addresses()
+    holes = [a for a in range(0, 0x1000, 4) if a not in mapped]
+    holes += [rm.onu_corr(u) + 12 for u in range(rm.ONUS)]
+    holes += list(range(0x2000, 0x10000, 0x1E4)) + [0xFFFC, 0x8000, 0x4000, 0x2000]
+    expect(all(a not in mapped for a in holes), "a probed hole is a mapped address")
+    for addr in holes:
+        await fw.read(addr, expect_err=True)
+        await fw.write(addr, 0xFFFFFFFF ^ addr, expect_err=True)
+    await check_unchanged("writes to unmapped addresses")
+
+    # bits 1:0 of the address are ignored
+    for offset in (1, 2, 3):
+        expect(await fw.read(rm.ID + offset) == rm.ID_VALUE, f"ID read at offset {offset}")
+    await fw.write(rm.SC_SOFT_MARK + 2, 5)
+    expect(await fw.read(rm.SC_SOFT_MARK) == 5, "SC_SOFT_MARK written through byte address +2")
+    await fw.write(rm.SC_SOFT_MARK + 3, 2)
+    reference[rm.SC_SOFT_MARK] = await fw.read(rm.SC_SOFT_MARK)
+
+    # read-only registers
+    for addr in (rm.ID, rm.CONFIG, rm.STATUS, rm.FRAME_NOW, rm.SC_POOL_LEVEL, rm.CT_STATUS):
+        await fw.write(addr, 0xFFFFFFFF, expect_err=True)
+        await fw.write(addr, 0, expect_err=True)
+    await check_unchanged("writes to read-only registers")
+
+    # range checks look at the field bits only
+    for addr in (rm.SC_FLOOR, rm.SC_CAP, rm.SC_QUANTUM):
+        for value in (0x40, 0xFFFFFFC0, 0x80000000, 0x00000F00):
+            await fw.write(addr, value, expect_err=True)
+    await check_unchanged("range-refused scheduler writes")
+    for addr in (rm.SC_POOL_CREDIT, rm.SC_POOL_MAX, rm.SC_SOFT_MARK, rm.SC_HIGH_MARK):
+        await fw.write(addr, 0)
+        expect(await fw.read(addr) == 0, f"{addr:#06x} refused 0, which has no range check")
+        await fw.write(addr, reference[addr])
+
+    # CT_CMD with command 0 is out of range, not a refused command
+    for value in (0x0, 0x10, 0xB10, 0xFFFFFFFC):
+        await fw.write(rm.CT_CMD, value, expect_err=True)
+    await check_unchanged("CT_CMD writes with command 0")
+
+    # refused code table commands count and set the refusal bit, nothing else
+    async def refused(what, addr, value):
+        nonlocal reference
+        reference = await read_state(fw, state)
+        await fw.write(addr, value, expect_err=True)
+        now = await read_state(fw, state)
+        changes = state_changes(reference, now, (rm.CNT_CT_REFUSED, rm.IRQ_STATUS))
+        expect(not changes, f"refused {what} changed registers: {changes[:6]}")
+        expect(now[rm.CNT_CT_REFUSED] == reference[rm.CNT_CT_REFUSED] + 1,
+               f"refused {what}: CNT_CT_REFUSED {reference[rm.CNT_CT_REFUSED]} -> {now[rm.CNT_CT_REFUSED]}")
+        expect(now[rm.IRQ_STATUS] == reference[rm.IRQ_STATUS] | rm.IRQ_CT_REFUSED,
+               f"refused {what}: IRQ_STATUS {now[rm.IRQ_STATUS]:#x}")
+        reference = now
+
+    # on the valid slot 0, which has no use yet
+    await refused("write row to a closed slot", rm.CT_CMD, rm.ct_cmd(rm.CT_WRITE_ROW, 0, 2))
+    await refused("CT_GEOM write to a closed slot", rm.ct_geom(0), 0x00030204)
+    await refused("commit of a closed slot", rm.CT_CMD, rm.ct_cmd(rm.CT_COMMIT, 0))
+
+    # open of a slot in use: a grant accepted long before its window opens
+    plan = env.burst(21, 0, code, 16, D64, window=4, ebn0_db=5.0, lead_words=200)
+    await plan.txn.done.wait()
+    status = await fw.read(rm.CT_STATUS)
+    expect((status >> 8) & 0xFF >= 1, f"CT_STATUS {status:#x}: no use of slot 0 after a grant")
+    await refused("open of a slot in use", rm.CT_CMD, rm.ct_cmd(rm.CT_OPEN, 0))
+    expect(env.pma.next_word < plan.open_word, "the window opened before the refused open")
+    await settle_grants(env)
+    await env.drain()
+    reference = await read_state(fw, state)
+
+    # slot 1: open twice, rows beyond 11, geometry out of range at commit
+    await fw.write(rm.CT_CMD, rm.ct_cmd(rm.CT_OPEN, 1))
+    await fw.write(rm.CT_CMD, rm.ct_cmd(rm.CT_OPEN, 1))
+    expect((await fw.read(rm.CT_STATUS)) & 0xF == 0b1001, "slot 1 not open after a second open")
+    reference = await read_state(fw, state)
+    for row in (12, 13, 15):
+        await refused(f"write row {row}", rm.CT_CMD, rm.ct_cmd(rm.CT_WRITE_ROW, 1, row))
+    for r in range(other.m_b):
+        for c in range(64):
+            value = int(other.shift[r, c]) | 0x100 if c < other.n_b and other.enable[r, c] else 0
+            await fw.write(rm.ct_row(c), value)
+            fw.ct_row[c] = value
+        await fw.write(rm.CT_CMD, rm.ct_cmd(rm.CT_WRITE_ROW, 1, r))
+    zlog = other.z.bit_length() - 1
+    zmax_log = ZMAX.bit_length() - 1
+    bad_geometry = [
+        ("M_b 3", 3 | (other.n_b << 8) | (zlog << 16)),
+        ("M_b 13", 13 | (other.n_b << 8) | (zlog << 16)),
+        ("N_b 65", other.m_b | (65 << 8) | (zlog << 16)),
+        ("N_b equal to M_b", other.m_b | (other.m_b << 8) | (zlog << 16)),
+        ("log2 Z 3", other.m_b | (other.n_b << 8) | (3 << 16)),
+        ("log2 Z above ZMAX", other.m_b | (other.n_b << 8) | ((zmax_log + 1) << 16)),
+    ]
+    for what, geom in bad_geometry:
+        await fw.write(rm.ct_geom(1), geom)
+        await refused(f"commit with {what}", rm.CT_CMD, rm.ct_cmd(rm.CT_COMMIT, 1))
+        expect(reference[rm.CT_STATUS] & 0xF == 0b1001, f"slot 1 not open and invalid after the {what} commit")
+
+    # a row of weight 25
+    heavy = [(c, 0x100) for c in range(25)] + [(c, 0) for c in range(25, 64)]
+    for c, value in heavy:
+        await fw.write(rm.ct_row(c), value)
+        fw.ct_row[c] = value
+    await fw.write(rm.CT_CMD, rm.ct_cmd(rm.CT_WRITE_ROW, 1, 0))
+    await fw.write(rm.ct_geom(1), other.m_b | (40 << 8) | (zlog << 16))
+    await refused("commit with a row of weight 25", rm.CT_CMD, rm.ct_cmd(rm.CT_COMMIT, 1))
+
+    # the slot loads after all that, and both slots decode exactly
+    await fw.load_code(1, other)
+    await fw.set_profile(2, D32, max_err=3, window=6, code_slot=1, puncture=16, shorten=40)
+    await env.cycles(60)
+    for i in range(3):
+        env.burst(30 + i, 0, code, 16, D64, window=4, ebn0_db=5.0)
+        env.burst(40 + i, 2, other, 14, D32, window=6, puncture=16, shorten=40, ebn0_db=3.5)
+    await settle_grants(env)
+    await env.drain()
+    decoded = [r for r in env.epoch.records if not r.aborted]
+    expect(len(decoded) >= 10, f"only {len(decoded)} decoded records after the refusals")
+
+    # the reset below marks this epoch incomplete, so its record count is checked here
+    want = env.expected_records()
+    expect(len(env.epoch.records) == want, f"{len(env.epoch.records)} records before the reset, model {want}")
+
+    # accesses in the first cycle after reset
+    first = {}
+
+    def queue_first():
+        first["unmapped"] = env.apb.submit(0x008, True, 0x5A5A5A5A, expect_err=True)
+        first["range"] = env.apb.submit(rm.SC_FLOOR, True, 0x40, expect_err=True)
+        first["ct"] = env.apb.submit(rm.CT_CMD, True, rm.ct_cmd(rm.CT_COMMIT, 0), expect_err=True)
+        first["onu"] = env.apb.submit(rm.onu_failed(9), False)
+
+    await env.reset(during=queue_first)
+    ready = env.engine.ready_cycle
+    for op in first.values():
+        await op.done.wait()
+    op = first["unmapped"]
+    expect(op.cycle == ready + 1, f"write in the first cycle after reset completed at cycle {op.cycle}, "
+                                  f"reset ended at {ready}")
+    expect(first["onu"].rdata == 0, f"ONU_FAILED(9) reads {first['onu'].rdata} after reset")
+
+    # The per-ONU RAM is cleared during the 256 cycles after reset, so the read
+    # waits for it. We allow a few cycles for where that count starts.
+    expect(first["onu"].cycle >= ready + 250, f"per-ONU read in the first cycles after reset completed "
+                                              f"at cycle {first['onu'].cycle}, reset ended at {ready}")
+    resets = {rm.SC_FLOOR: 8, rm.CNT_CT_REFUSED: 1, rm.IRQ_STATUS: rm.IRQ_CT_REFUSED, rm.CT_STATUS: 0,
+              rm.FRAME_NEXT: 0, rm.IRQ_ENABLE: 0, rm.SC_CAP: 16, rm.prf_delim_lo(6): 0}
+    for addr, want in resets.items():
+        got = await fw.read(addr)
+        expect(got == want, f"{addr:#06x} reads {got:#x} after reset and the refused writes, expected {want:#x}")
+    await checks.finish()
