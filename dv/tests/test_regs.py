@@ -399,6 +399,166 @@ async def test_header_map(dut):
     await checks.finish()
 
 
+# Interrupt sources
+
+
+def tlm_event_counts(env):
+    """Rejections and aborts per cause that the model predicts for the current epoch."""
+    preds = Tlm(env.epoch).predict()
+    counts = {"reject": 0, "late": 0, "collision": 0, "miss": 0}
+    for p in preds:
+        if not p.accepted:
+            counts["reject"] += 1
+        elif p.late:
+            counts["late"] += 1
+        elif p.cause == rm.CAUSE_COLLISION:
+            counts["collision"] += 1
+        elif p.cause == rm.CAUSE_MISS:
+            counts["miss"] += 1
+    return counts
+
+
+def overflowed_bursts(env):
+    return len({rec.burst for rec in env.epoch.records if rec.aborted and rec.cause == rm.CAUSE_OVERFLOW})
+
+
+async def late_grant(env, onu, code):
+    """A grant on profile 0 whose start has passed, followed by a plain burst.
+
+    We wait for every earlier window to open, because a waiting predecessor
+    with a later start would make the grant a rejection. The testbench model
+    takes a late predecessor for a waiting one and rejects the next grant
+    whose start is in the past, so the plain burst stands between two late
+    grants.
+    """
+    await settle_grants(env)
+    await env.catch_up()
+    await env.cycles(100)
+    env.frames.update()
+    env.post_grant(onu, max(env.frames.word - 5, 0), 8, 0, frame=env.frames.frame)
+    await settle_grants(env)
+    env.burst(onu, 0, code, -(-code.n // LANES), D64, window=4)
+
+
+SOURCES = [
+    ("reject", rm.IRQ_REJECT, rm.CNT_REJECT),
+    ("late", rm.IRQ_LATE, rm.CNT_LATE),
+    ("collision", rm.IRQ_COLLISION, rm.CNT_COLLISION),
+    ("overflow", rm.IRQ_OVERFLOW, rm.CNT_OVERFLOW),
+    ("miss", rm.IRQ_MISS, rm.CNT_MISS),
+    ("ct_refused", rm.IRQ_CT_REFUSED, rm.CNT_CT_REFUSED),
+]
+IRQ_ALL = 0x3F
+
+
+@cocotb.test()
+async def test_interrupts(dut):
+    """Every interrupt source raised by stimulus: status bit, counter, irq under its enable, clear by write."""
+    code = small_r81()
+
+    # The overflow case stalls the sink until ingest fills, so the scheduler
+    # can stop codewords below the floor and bursts can end with overflow.
+    env = await bring_up(dut, "test_interrupts", [(0, code)], allow_overflow=True, allow_forced_stop=True)
+    fw = env.fw
+    checks = Checks(env)
+    expect = checks.expect
+    await fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
+    await fw.set_profile(1, D64, max_err=8, window=12, code_slot=0)
+    await fw.write(rm.prf_mode(5), rm.mode_word(0, False))
+    await fw.write(rm.prf_commit(5), 0)
+    counted = {name: 0 for name, _, _ in SOURCES}
+
+    async def raise_event(name):
+        if name == "reject":
+            env.post_grant(60, env.position(env.pma.next_word + 300)[1], 8, 5,
+                           frame=env.position(env.pma.next_word + 300)[0])
+        elif name == "late":
+            await late_grant(env, 61, code)
+        elif name == "collision":
+            env.burst(62, 0, code, 24, D64, window=4)
+            env.burst(63, 1, code, 8, D64, window=12, collide=True, back_words=11, gap_bits=2 * LANES)
+        elif name == "miss":
+            env.burst(64, 0, code, 8, D64, window=4, corrupt=True)
+        elif name == "overflow":
+            # With the sink stalled, reorder pages run out after about 36
+            # codewords and ingest after eight more, so the next codeword overflows.
+            env.sink.stall = 1 << 30
+            for index in range(6):
+                env.burst(65 + index, 0, code, (10 * code.n) // LANES, D64, window=4)
+                await settle_grants(env)
+            await env.catch_up()
+            while env.pma.next_word * LANES < env.epoch.line.plan_end + 2 * LANES:
+                await env.cycles(50)
+            await env.cycles(400)
+            env.sink.stall = 0
+        elif name == "ct_refused":
+            await fw.write(rm.CT_CMD, rm.ct_cmd(rm.CT_COMMIT, 1), expect_err=True)
+        await settle_grants(env)
+        await env.drain()
+
+        # expected counts from the model, overflow from the aborted records
+        if name == "ct_refused":
+            counted[name] += 1
+        elif name == "overflow":
+            counted[name] = overflowed_bursts(env)
+        else:
+            counted[name] = tlm_event_counts(env)[name]
+
+    async def irq_is(level, text):
+        await env.cycles(2)
+        expect(read_int(dut.irq) == level, f"irq {1 - level} {text}")
+
+    cleared = {name: 0 for name, _, _ in SOURCES}
+    for name, bit, counter in SOURCES:
+        others = IRQ_ALL & ~bit
+        await fw.write(rm.IRQ_ENABLE, others)
+        await raise_event(name)
+        expect(counted[name] - cleared[name] >= 1, f"{name}: the stimulus raised no event in the model")
+        status = await fw.read(rm.IRQ_STATUS)
+        expect(status == bit, f"{name}: IRQ_STATUS {status:#x}, expected only {bit:#x}")
+        await irq_is(0, f"{name}: with only the other sources enabled")
+        value = await fw.read(counter)
+        want = counted[name] - cleared[name]
+        expect(value == want, f"{name}: counter {value}, model {want}")
+
+        # enable, disable, clear the other bits, clear this bit
+        await fw.write(rm.IRQ_ENABLE, bit)
+        await irq_is(1, f"{name}: with its status and enable set")
+        await fw.write(rm.IRQ_ENABLE, 0)
+        await irq_is(0, f"{name}: with its enable clear")
+        await fw.write(rm.IRQ_STATUS, others)
+        expect(await fw.read(rm.IRQ_STATUS) == bit, f"{name}: status bit cleared by a write of the other bits")
+        await fw.write(rm.IRQ_ENABLE, IRQ_ALL)
+        await irq_is(1, f"{name}: with every enable set")
+        await fw.write(rm.IRQ_STATUS, bit)
+        status = await fw.read(rm.IRQ_STATUS)
+        expect(status == 0, f"{name}: IRQ_STATUS {status:#x} after writing one to its bit")
+        await irq_is(0, f"{name}: after the status was cleared")
+        expect(await fw.read(counter) == want, f"{name}: counter changed by the status clear")
+
+        # the counter clears by any write and counts again from 0
+        await fw.write(counter, 0xFFFFFFFF)
+        expect(await fw.read(counter) == 0, f"{name}: counter not cleared by a write")
+        cleared[name] = counted[name]
+        await raise_event(name)
+        await irq_is(1, f"{name}: raised again with its enable set")
+        status = await fw.read(rm.IRQ_STATUS)
+        expect(status == bit, f"{name}: IRQ_STATUS {status:#x} on the second event")
+        value = await fw.read(counter)
+        want = counted[name] - cleared[name]
+        expect(value == want, f"{name}: counter {value} after the clear and a new event, model {want}")
+        await fw.write(rm.IRQ_STATUS, IRQ_ALL)
+        await fw.write(rm.IRQ_ENABLE, 0)
+        await irq_is(0, f"{name}: after clearing every bit")
+
+    # every counter holds what the model counted since its clear
+    for name, bit, counter in SOURCES:
+        value = await fw.read(counter)
+        want = counted[name] - cleared[name]
+        expect(value == want, f"{name}: counter {value} at the end, model {want}")
+    await checks.finish()
+
+
 # PSLVERR cases
 
 
