@@ -780,3 +780,153 @@ async def test_pslverr(dut):
         got = await fw.read(addr)
         expect(got == want, f"{addr:#06x} reads {got:#x} after reset and the refused writes, expected {want:#x}")
     await checks.finish()
+
+
+# Per-ONU counters and histogram
+
+
+class StatisticsModel:
+    """Counter values that the model gives for the records of one epoch, from a starting point."""
+
+    def __init__(self):
+        self.corr = {}
+        self.failed = {}
+        self.miss = {}
+        self.hist = [0] * 64
+        self.seen = set()
+
+    def account(self, env):
+        """Count every record and burst of the epoch not yet counted."""
+        preds = Tlm(env.epoch).predict()
+        by_burst = {p.burst: p for p in preds if p.accepted}
+        for p in by_burst.values():
+            if p.cause == rm.CAUSE_MISS and ("miss", p.burst) not in self.seen:
+                self.seen.add(("miss", p.burst))
+                self.miss[p.grant.onu] = self.miss.get(p.grant.onu, 0) + 1
+        for rec in env.epoch.records:
+            key = (rec.burst, rec.index)
+            if key in self.seen or rec.aborted:
+                self.seen.add(key)
+                continue
+            self.seen.add(key)
+            p = by_burst.get(rec.burst)
+            if p is None or p.lock < 0 or p.codewords[rec.index] is None:
+                # the scoreboard reports such a record
+                continue
+            cwp = p.codewords[rec.index]
+            result = Tlm.decode(p.code, cwp, rec.iters)
+            onu = p.grant.onu
+            if result.converged:
+                corr = Tlm.corr_bits(p.code, cwp, result.bits, p.profile.puncture)
+                self.corr[onu] = self.corr.get(onu, 0) + corr
+                self.hist[result.iters] += 1
+            else:
+                self.failed[onu] = self.failed.get(onu, 0) + 1
+                self.hist[rec.iters] += 1
+
+    def clear(self, kind, index):
+        if kind == "hist":
+            self.hist[index] = 0
+        else:
+            getattr(self, kind)[index] = 0
+
+
+async def compare_statistics(env, model, onus, expect, where):
+    for i in range(64):
+        got = await env.fw.read(rm.hist(i))
+        expect(got == model.hist[i], f"{where}: HIST[{i}] reads {got}, model {model.hist[i]}")
+    for onu in onus:
+        for name, addr, table in (("ONU_CORR", rm.onu_corr(onu), model.corr),
+                                  ("ONU_FAILED", rm.onu_failed(onu), model.failed),
+                                  ("ONU_MISS", rm.onu_miss(onu), model.miss)):
+            got = await env.fw.read(addr)
+            want = table.get(onu, 0)
+            expect(got == want, f"{where}: {name}[{onu}] reads {got}, model {want}")
+
+
+@cocotb.test()
+async def test_onu_counters(dut):
+    """Per-ONU counters and the histogram after mixed traffic, clear by write, then more traffic."""
+    c81, c50 = small_r81(), r50_code()
+
+    # Short codewords at minimum guard can reach SC_HIGH_MARK, so forced stops are legal.
+    env = await bring_up(dut, "test_onu_counters", [(0, c81), (1, c50)], allow_forced_stop=True)
+    fw = env.fw
+    checks = Checks(env)
+    expect = checks.expect
+    await fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
+    await fw.set_profile(1, D32, max_err=3, window=4, code_slot=1, puncture=c50.z // 2, shorten=c50.z + 3)
+    await fw.set_profile(2, D64, max_err=8, window=12, code_slot=0)
+    await fw.set_budget(floor=6, cap=12)
+    onus = [3, 17, 64, 65, 200, 255]
+    profiles = {0: (c81, D64, 0, 0), 1: (c50, D32, c50.z // 2, c50.z + 3)}
+    model = StatisticsModel()
+    rng = env.rng
+
+    async def traffic(rounds):
+        for _ in range(rounds):
+            kinds = ["corrected", "corrected", "clean", "failed", "miss", "collision", "late", "reject"]
+            env.random.shuffle(kinds)
+            for kind in kinds:
+                onu = onus[int(rng.integers(len(onus)))]
+                number = int(rng.integers(2))
+                code, delim, puncture, shorten = profiles[number]
+                words = -(-(2 * (code.n - puncture - shorten)) // LANES)
+                common = dict(puncture=puncture, shorten=shorten, window=4)
+                if kind == "corrected":
+                    env.burst(onu, number, code, words, delim, ebn0_db=4.0 if number == 0 else 3.0, **common)
+                elif kind == "clean":
+                    env.burst(onu, number, code, words, delim, **common)
+                elif kind == "failed":
+                    # on the long delimiter, so that the noise rarely turns it into a miss
+                    env.burst(onu, 0, c81, -(-2 * c81.n // LANES), D64, window=4, ebn0_db=1.5)
+                elif kind == "miss":
+                    env.burst(onu, number, code, words, delim, corrupt=True, **common)
+                elif kind == "collision":
+                    env.burst(onu, 0, c81, 24, D64, window=4, ebn0_db=4.5)
+                    env.burst(onus[0], 2, c81, 8, D64, window=12, collide=True, back_words=11,
+                              gap_bits=2 * LANES, ebn0_db=4.5)
+                elif kind == "late":
+                    await late_grant(env, onu, c81)
+                elif kind == "reject":
+                    await settle_grants(env)
+                    at = env.position(env.pma.next_word + 300)
+                    env.post_grant(onu, at[1], 8, 6, frame=at[0])
+                await settle_grants(env)
+        await env.drain()
+        model.account(env)
+
+    await traffic(3)
+    await compare_statistics(env, model, onus, expect, "after the first traffic")
+    expect(sum(model.failed.values()) >= 1, "no failed codeword in the first traffic")
+    expect(sum(model.miss.values()) >= 1, "no delimiter miss in the first traffic")
+    expect(sum(model.corr.values()) >= 1, "no corrected bit in the first traffic")
+    aborted = [r for r in env.epoch.records if r.aborted]
+    expect(any(r.cause == rm.CAUSE_COLLISION for r in aborted), "no collision abort in the first traffic")
+    expect(any(r.cause == rm.CAUSE_LATE for r in aborted), "no late abort in the first traffic")
+    env.log.info(f"counters after the first traffic: corr {model.corr} failed {model.failed} "
+                 f"miss {model.miss}")
+
+    # clear by write, whatever the data, one counter at a time
+    hist_bin = max(range(64), key=lambda i: model.hist[i])
+    for kind, index, addr in (("corr", onus[1], rm.onu_corr(onus[1])),
+                              ("failed", max(model.failed or {onus[2]: 0}, key=model.failed.get), None),
+                              ("miss", max(model.miss or {onus[3]: 0}, key=model.miss.get), None),
+                              ("hist", hist_bin, rm.hist(hist_bin))):
+        if addr is None:
+            addr = (rm.onu_failed if kind == "failed" else rm.onu_miss)(index)
+        await fw.write(addr, 0xFFFFFFFF if kind != "miss" else 0)
+        model.clear(kind, index)
+        await compare_statistics(env, model, onus, expect, f"after clearing {kind} {index}")
+
+    # Counters are 32 bits and a write clears them whatever the data, so
+    # saturation cannot be reached or preloaded from the ports and is not
+    # checked here.
+    await traffic(2)
+    await compare_statistics(env, model, onus, expect, "after the second traffic")
+    untouched = [u for u in range(256) if u not in onus]
+    for onu in env.random.sample(untouched, 6):
+        for addr in (rm.onu_corr(onu), rm.onu_failed(onu), rm.onu_miss(onu)):
+            got = await fw.read(addr)
+            expect(got == 0, f"ONU {onu} without traffic: {addr:#06x} reads {got}")
+    await checks.finish()
