@@ -930,3 +930,140 @@ async def test_onu_counters(dut):
             got = await fw.read(addr)
             expect(got == 0, f"ONU {onu} without traffic: {addr:#06x} reads {got}")
     await checks.finish()
+
+
+# Code reload under traffic
+
+
+def slot_uses(status, slot):
+    return (status >> (8 + 8 * slot)) & 0xFF
+
+
+@cocotb.test()
+async def test_code_reload_traffic(dut):
+    """Code slot 1 reloads while slot 0 decodes, then traffic moves to the new code; open of a slot in use is refused."""
+    code_a, code_b = codes.r81(min(64, ZMAX)), r50_code()
+    code_c = codes.r81(min(32, ZMAX))
+
+    # The 1024-bit codewords of the rate-1/2 code outrun the floor rate, so forced stops are legal.
+    env = await bring_up(dut, "test_code_reload_traffic", [(0, code_a), (1, code_b)], allow_forced_stop=True)
+    fw = env.fw
+    checks = Checks(env)
+    expect = checks.expect
+    await fw.set_profile(0, D64, max_err=8, window=4, code_slot=0, shorten=37)
+    await fw.set_profile(1, D32, max_err=3, window=4, code_slot=1)
+    await env.cycles(60)
+    refusals = 0
+
+    def slot0_burst(onu):
+        words = -(-(2 * (code_a.n - 37)) // LANES)
+        env.burst(onu, 0, code_a, words, D64, window=4, shorten=37, ebn0_db=4.5, gap_bits=8 * LANES)
+
+    # traffic on both slots under the old codes
+    for i in range(4):
+        slot0_burst(10 + i)
+        env.burst(20 + i, 1, code_b, -(-(2 * code_b.n) // LANES), D32, window=4, ebn0_db=3.0)
+    await settle_grants(env)
+
+    # open of slot 1 while a grant that names it waits for its window
+    plan = env.burst(24, 1, code_b, 16, D32, window=4, ebn0_db=3.0, lead_words=150)
+    await plan.txn.done.wait()
+    status = await fw.read(rm.CT_STATUS)
+    expect(slot_uses(status, 1) >= 1, f"CT_STATUS {status:#x}: no use of slot 1 with a queued grant")
+    await fw.load_code(1, code_c, expect_refusal=True)
+    refusals += 1
+    expect(env.pma.next_word < plan.open_word, "the window opened before the refused open")
+    status = await fw.read(rm.CT_STATUS)
+    expect(status & 0xF == 0b0011, f"CT_STATUS {status:#x} after the refused open: both slots should stay valid")
+    await settle_grants(env)
+
+    # wait for slot 1 to lose its last use, feeding slot 0 meanwhile
+    onu = 30
+    while True:
+        status = await fw.read(rm.CT_STATUS)
+        if slot_uses(status, 1) == 0:
+            break
+        if not env.mac.pending() and env.epoch.line.plan_end < LANES * (env.pma.next_word + 400):
+            slot0_burst(onu)
+            onu += 1
+        await env.cycles(100)
+    # The use ends with the last record beat, while its payload beats can still be on the way.
+    await env.cycles(60)
+    slot1_plans = [plan for plan in env.epoch.plans if plan.txn.profile == 1]
+    want = sum(len(plan.image.codewords) for plan in slot1_plans)
+    got = sum(1 for rec in env.epoch.records if rec.code_slot == 1)
+    expect(got == want, f"slot 1 lost its last use with {got} of its {want} records delivered")
+
+    # reload slot 1 while slot 0 keeps decoding
+    before_load = len(env.epoch.code_log)
+    load = cocotb.start_soon(fw.load_code(1, code_c))
+    busy_checks = 0
+    rejected_posted = False
+    while not load.done():
+        if not env.mac.pending() and env.epoch.line.plan_end < LANES * (env.pma.next_word + 400):
+            slot0_burst(onu)
+            onu = 30 + (onu - 29) % 40
+        opened = [c for c, s, value in env.epoch.code_log[before_load:] if s == 1 and value is None]
+        if opened and not rejected_posted and env.engine.cycle > opened[-1] + 100:
+            # a grant that names the open slot is rejected
+            at = env.position(env.pma.next_word + 300)
+            env.post_grant(99, at[1], 16, 1, frame=at[0])
+            rejected_posted = True
+        if opened and busy_checks < 3 and env.engine.cycle > opened[-1] + 200:
+            op = await fw.access(rm.CT_STATUS, False)
+            committed = len(env.epoch.code_log) > before_load + 1
+            if not committed:
+                busy_checks += 1
+                status = op.rdata
+                expect(status & 0xF == 0b1001, f"CT_STATUS {status:#x} during the reload: "
+                                               "slot 0 valid, slot 1 open")
+                expect(slot_uses(status, 0) >= 1 or busy_checks > 1,
+                       f"CT_STATUS {status:#x}: slot 0 had no use while slot 1 was loading")
+        await env.cycles(40)
+    await load
+    expect(rejected_posted, "the load ended before a grant could be tried on the open slot")
+    expect(busy_checks, "CT_STATUS was never read while slot 1 was open")
+    status = await fw.read(rm.CT_STATUS)
+    expect(status & 0xF == 0b0011, f"CT_STATUS {status:#x} after the reload")
+
+    # open of slot 0 while its bursts are in flight
+    slot0_burst(onu)
+    await settle_grants(env)
+    status = await fw.read(rm.CT_STATUS)
+    if slot_uses(status, 0):
+        await fw.load_code(0, code_a, expect_refusal=True)
+        refusals += 1
+    else:
+        expect(False, f"CT_STATUS {status:#x}: slot 0 had no use right after a grant")
+
+    # traffic moves to the new code on two profiles, slot 0 keeps going
+    await fw.set_profile(1, D32, max_err=3, window=4, code_slot=1)
+    await fw.set_profile(3, D64, max_err=8, window=4, code_slot=1, puncture=code_c.z, shorten=150)
+    await env.cycles(60)
+    for i in range(4):
+        env.burst(50 + i, 1, code_c, -(-(2 * code_c.n) // LANES), D32, window=4, ebn0_db=4.5)
+        env.burst(60 + i, 3, code_c, -(-(2 * (code_c.n - code_c.z - 150)) // LANES), D64, window=4,
+                  puncture=code_c.z, shorten=150, ebn0_db=4.5)
+        slot0_burst(70 + i)
+        if i % 2:
+            await settle_grants(env)
+    await settle_grants(env)
+    await env.drain()
+    status = await fw.read(rm.CT_STATUS)
+    expect(status == 0b0011, f"CT_STATUS {status:#x} after the drain: both valid, no use left")
+    refused = await fw.read(rm.CNT_CT_REFUSED)
+    expect(refused == refusals, f"CNT_CT_REFUSED {refused}, expected {refusals}")
+    rejects = await fw.read(rm.CNT_REJECT)
+    want = tlm_event_counts(env)["reject"]
+    expect(rejects == want == 1, f"CNT_REJECT {rejects}, model {want}, one grant named the open slot")
+
+    # every record was checked against the code that held at its grant
+    preds = Tlm(env.epoch).predict()
+    used = {(p.profile.code_slot, p.code.name, p.code.z) for p in preds if p.accepted}
+    expect((1, code_b.name, code_b.z) in used and (1, code_c.name, code_c.z) in used,
+           f"slot 1 did not carry both codes: {sorted(used)}")
+    reload_open, reload_commit = env.epoch.code_log[before_load][0], env.epoch.code_log[before_load + 1][0]
+    during = [p for p in preds if p.accepted and p.profile.code_slot == 0
+              and reload_open < p.grant.cycle < reload_commit]
+    expect(len(during) >= 3, f"only {len(during)} slot 0 bursts were accepted during the reload")
+    await checks.finish()
