@@ -932,6 +932,278 @@ async def test_onu_counters(dut):
     await checks.finish()
 
 
+# Counter updates meeting APB accesses
+
+
+class OutputGate(Agent):
+    """Keeps out_tready low except while one released packet passes, and runs actions at set cycles.
+
+    It runs after the sink in each cycle, so its out_tready wins.
+    """
+
+    def __init__(self, env):
+        super().__init__(env.engine)
+        self.env = env
+        self.open = False
+        self.release_at = None
+        self.actions = {}
+        self.record_edge = None
+        self.packet_done = False
+
+    def at(self, cycle, action):
+        self.actions.setdefault(cycle, []).append(action)
+
+    def edge(self):
+        cycle = self.engine.cycle
+        for action in self.actions.pop(cycle, []):
+            action()
+        if self.release_at == cycle:
+            self.open = True
+            self.release_at = None
+        ready = int(self.open)
+        self.env.sink.ready = ready
+        self.dut.out_tready.value = ready
+
+    def sample(self):
+        beat = self.env.sink.beat
+        if beat is None or not self.open:
+            return
+        _, _, last, user = beat
+        if user:
+            self.record_edge = self.engine.cycle + 1
+        if last:
+            self.open = False
+            self.packet_done = True
+
+
+def boundary_errors(name, outcomes):
+    """Outcomes (delta, counted) must switch once, from counted to not counted, inside the sweep."""
+    errors = []
+    ordered = sorted(outcomes)
+    for (d1, c1), (d2, c2) in zip(ordered, ordered[1:]):
+        if d1 < d2 and not c1 and c2:
+            errors.append(f"{name}: update lost at delta {d1} but counted at the later delta {d2}")
+    if ordered and all(c for _, c in ordered):
+        errors.append(f"{name}: every access of the sweep came before the update (deltas {ordered[0][0]} "
+                      f"to {ordered[-1][0]}), so the meeting was not reached")
+    return errors
+
+
+@cocotb.test()
+async def test_counter_meets_apb(dut):
+    """Counter updates meeting a read or clear of the same counter, the same ONU or the interrupt bit."""
+    code = small_r81()
+    env = await bring_up(dut, "test_counter_meets_apb", [(0, code)], stall_prob=0.0)
+    fw = env.fw
+    checks = Checks(env)
+    expect = checks.expect
+    await fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
+    gate = env.engine.add(OutputGate(env))
+    onu, neighbour = 76, 77
+    words = -(-code.n // LANES)
+
+    async def batch(plan):
+        """Place single-codeword bursts, let them decode and hold their records at the output."""
+        for who, ebn0 in plan:
+            # spaced so that codewords arrive slower than the floor rate and none is stopped early
+            env.burst(who, 0, code, words, D64, window=4, ebn0_db=ebn0, gap_bits=20 * LANES)
+            if env.mac.pending() > 6:
+                await settle_grants(env)
+        await settle_grants(env)
+        await env.catch_up()
+        while env.pma.next_word * LANES < env.epoch.line.plan_end + 2 * LANES:
+            await env.cycles(50)
+        await env.cycles(1500)
+
+    def head_prediction():
+        rec = rm.Record.unpack(read_int(dut.out_tdata))
+        preds = {p.burst: p for p in Tlm(env.epoch).predict() if p.accepted}
+        p = preds[rec.burst]
+        if rec.index >= len(p.codewords) or p.codewords[rec.index] is None:
+            return rec, None, None
+        cwp = p.codewords[rec.index]
+        result = Tlm.decode(p.code, cwp, env.epoch.floor)
+        corr = Tlm.corr_bits(p.code, cwp, result.bits, 0) if result.converged else None
+        return rec, corr, result.iters
+
+    async def head():
+        while not (read_int(dut.out_tvalid) and read_int(dut.out_tuser)):
+            await env.cycles(1)
+
+    async def release(op_at=None, op=None):
+        """Let the head packet through; with op, submit an APB access op_at cycles after the release."""
+        count = len(env.epoch.records)
+        base = env.engine.cycle + 40
+        gate.packet_done = False
+        gate.release_at = base
+        submitted = {}
+        if op is not None:
+            gate.at(base + op_at, lambda: submitted.setdefault("op", env.apb.submit(*op)))
+        while not gate.packet_done or (op is not None and ("op" not in submitted
+                                                            or not submitted["op"].done.is_set())):
+            await env.cycles(1)
+        await env.cycles(80)
+        expect(len(env.epoch.records) == count + 1, "released packet did not arrive as one record")
+        return submitted.get("op")
+
+    # A write submitted k cycles after the release completes on edge
+    # release + k + 3 without wait states, and the record beat moves on edge
+    # release + 1, so delta = k + 2 when nothing waits; we measure it anyway.
+    def write_delta(op):
+        return op.cycle + 1 - gate.record_edge
+
+    outcomes = {"clear": [], "read": [], "clear_failed": [], "clear_neighbour": [], "clear_hist": []}
+    sweep = list(range(-3, 13))
+    queue = [item for d in sweep for item in (("clear", d), ("clear_hist", d))]
+    second_phase = False
+    rounds = 0
+    while queue and rounds < 12:
+        rounds += 1
+        plan = []
+        for _ in range(3):
+            plan += [(onu, 4.0), (neighbour, 4.0), (onu, 1.0), (onu, 4.0), (onu, 4.0), (onu, 4.0)]
+        await batch(plan)
+        for _ in range(len(plan)):
+            await head()
+            rec, corr, iters = head_prediction()
+            if not queue and not second_phase:
+                # the other kinds sweep around the boundary that the plain clears found
+                second_phase = True
+                counted = [d for d, c in outcomes["clear"] if c]
+                centre = max(counted) if counted else 0
+                queue = ([("read", d) for d in range(centre - 6, centre + 7)]
+                         + [(kind, d) for d in range(centre - 3, centre + 4)
+                            for kind in ("clear_failed", "clear_neighbour")])
+            if not queue or rec.onu != onu or not corr:
+                await release()
+                continue
+            kind, wanted = queue[0]
+            corr_before = await fw.read(rm.onu_corr(onu))
+            failed_before = await fw.read(rm.onu_failed(onu))
+            neighbour_before = await fw.read(rm.onu_corr(neighbour))
+            hist_before = await fw.read(rm.hist(iters))
+
+            # A cleared value must differ from every legal outcome, or a stale
+            # write-back would go unseen, so such a record only passes through.
+            held = {"clear": corr_before not in (0, corr), "clear_failed": failed_before != 0,
+                    "clear_neighbour": neighbour_before != 0, "clear_hist": hist_before > 1,
+                    "read": True}[kind]
+            if not held:
+                await release()
+                continue
+            queue.pop(0)
+            access = {"read": (rm.onu_corr(onu), False),
+                      "clear": (rm.onu_corr(onu), True, 0xFFFFFFFF),
+                      "clear_failed": (rm.onu_failed(onu), True, 0x1),
+                      "clear_neighbour": (rm.onu_corr(neighbour), True, 0),
+                      "clear_hist": (rm.hist(iters), True, 0xFFFFFFFF)}[kind]
+            op = await release(wanted - 2, access)
+            delta = write_delta(op)
+            corr_after = await fw.read(rm.onu_corr(onu))
+            failed_after = await fw.read(rm.onu_failed(onu))
+            neighbour_after = await fw.read(rm.onu_corr(neighbour))
+            hist_after = await fw.read(rm.hist(iters))
+            where = f"{kind} at delta {delta} (record {rec.brief()}, model corr {corr})"
+            env.log.info(f"{where}: corr {corr_before} -> {corr_after}, failed {failed_before} -> "
+                         f"{failed_after}, neighbour {neighbour_before} -> {neighbour_after}, "
+                         f"hist[{iters}] {hist_before} -> {hist_after}")
+            if kind != "clear":
+                expect(corr_after == corr_before + corr, f"{where}: ONU_CORR {corr_after} afterwards, "
+                                                         f"expected {corr_before} + {corr}")
+            if kind == "read":
+                expect(op.rdata in (corr_before, corr_before + corr),
+                       f"{where}: read {op.rdata}, expected {corr_before} or {corr_before + corr}")
+                if op.cycle < gate.record_edge:
+                    expect(op.rdata == corr_before, f"{where}: read sampled before the record left shows it")
+                outcomes["read"].append((op.cycle - gate.record_edge, op.rdata == corr_before))
+            elif kind == "clear":
+                expect(corr_after in (corr, 0), f"{where}: ONU_CORR {corr_after} after the clear, "
+                                                f"expected {corr} or 0 (held {corr_before})")
+                if delta <= 0:
+                    expect(corr_after == corr, f"{where}: clear before the record left lost its update")
+                outcomes["clear"].append((delta, corr_after == corr))
+            elif kind == "clear_failed":
+                expect(failed_after == 0, f"{where}: ONU_FAILED {failed_after} after its clear "
+                                          f"(held {failed_before})")
+                outcomes["clear_failed"].append((delta, True))
+            elif kind == "clear_neighbour":
+                expect(neighbour_after == 0, f"{where}: ONU_CORR of ONU {neighbour} {neighbour_after} "
+                                             f"after its clear (held {neighbour_before})")
+                outcomes["clear_neighbour"].append((delta, True))
+            else:
+                expect(hist_after in (1, 0), f"{where}: HIST[{iters}] {hist_after} after the clear "
+                                             f"(held {hist_before})")
+                if delta <= 0:
+                    expect(hist_after == 1, f"{where}: histogram clear before the record left lost its count")
+                outcomes["clear_hist"].append((delta, hist_after == 1))
+    expect(not queue, f"{len(queue)} trials left after {rounds} rounds of traffic")
+
+    # a global counter and its status bit meeting a rejected grant
+    async def rejected_grant(op_at=None, access=None):
+        at = env.position(env.pma.next_word + 400)
+        base = env.engine.cycle + 20
+        posted = {}
+        gate.at(base, lambda: posted.setdefault("txn", env.post_grant(onu, at[1], 8, 6, frame=at[0])))
+        if access is not None:
+            gate.at(base + op_at, lambda: posted.setdefault("op", env.apb.submit(*access)))
+        while "txn" not in posted or (access is not None and "op" not in posted):
+            await env.cycles(1)
+        await posted["txn"].done.wait()
+        if access is not None:
+            await posted["op"].done.wait()
+        await env.cycles(80)
+        return posted["txn"], posted.get("op")
+
+    global_outcomes = {"CNT_REJECT clear": [], "IRQ_STATUS clear": []}
+    await fw.write(rm.IRQ_STATUS, IRQ_ALL)
+    queue = [(kind, d) for d in range(-3, 16) for kind in global_outcomes]
+    while queue:
+        kind, wanted = queue[0]
+        count_before = await fw.read(rm.CNT_REJECT)
+        status_before = await fw.read(rm.IRQ_STATUS)
+        if count_before < 2 or not status_before & rm.IRQ_REJECT:
+            await rejected_grant()
+            continue
+        queue.pop(0)
+        if kind == "CNT_REJECT clear":
+            txn, op = await rejected_grant(wanted, (rm.CNT_REJECT, True, 0xFFFFFFFF))
+        else:
+            txn, op = await rejected_grant(wanted, (rm.IRQ_STATUS, True, rm.IRQ_REJECT))
+        delta = op.cycle - txn.cycle
+        count_after = await fw.read(rm.CNT_REJECT)
+        status_after = await fw.read(rm.IRQ_STATUS)
+        where = f"{kind} at delta {delta} from the grant handshake"
+        env.log.info(f"{where}: CNT_REJECT {count_before} -> {count_after}, "
+                     f"IRQ_STATUS {status_before:#x} -> {status_after:#x}")
+        if kind == "CNT_REJECT clear":
+            expect(count_after in (0, 1), f"{where}: CNT_REJECT {count_after}, expected 1 or 0 "
+                                          f"(held {count_before})")
+            expect(status_after & rm.IRQ_REJECT, f"{where}: reject status bit clear after the event")
+            if delta <= 0:
+                expect(count_after == 1, f"{where}: clear before the handshake lost the event")
+            global_outcomes[kind].append((delta, count_after == 1))
+        else:
+            expect(count_after == count_before + 1, f"{where}: CNT_REJECT {count_before} -> {count_after}")
+            if delta <= 0:
+                expect(status_after & rm.IRQ_REJECT, f"{where}: status clear before the handshake lost the event")
+            global_outcomes[kind].append((delta, bool(status_after & rm.IRQ_REJECT)))
+    want = tlm_event_counts(env)["reject"]
+    expect(want >= 2 * 19, f"the model counts {want} rejected grants")
+    for kind, found in global_outcomes.items():
+        checks.failures += boundary_errors(kind, found)
+        env.log.info(f"{kind}: {len(found)} trials, deltas {sorted(found)}")
+    for kind in ("clear", "clear_hist"):
+        checks.failures += boundary_errors(kind, outcomes[kind])
+    # reads switch the other way, from the old value to the new one
+    ordered = sorted(outcomes["read"])
+    for (d1, old1), (d2, old2) in zip(ordered, ordered[1:]):
+        expect(not (d1 < d2 and not old1 and old2), f"read: new value at delta {d1}, old one at {d2}")
+    for kind, found in outcomes.items():
+        env.log.info(f"{kind}: {len(found)} trials, deltas {sorted(found)}")
+        expect(found, f"no {kind} trial ran")
+    await checks.finish()
+
+
 # Code reload under traffic
 
 
