@@ -8,6 +8,7 @@ from pathlib import Path
 import cocotb
 
 from nh_model import codes
+from nh_model.cut import cut
 
 from tb import regmap as rm
 from tb.agents import Agent, read_int
@@ -673,7 +674,9 @@ async def test_pslverr(dut):
     async def refused(what, addr, value):
         nonlocal reference
         reference = await read_state(fw, state)
-        await fw.write(addr, value, expect_err=True)
+        op = await fw.write(addr, value, expect_err=True)
+        if addr == rm.CT_CMD:
+            expect(op.waits >= 1, f"refused {what}: CT_CMD write without a wait state")
         now = await read_state(fw, state)
         changes = state_changes(reference, now, (rm.CNT_CT_REFUSED, rm.IRQ_STATUS))
         expect(not changes, f"refused {what} changed registers: {changes[:6]}")
@@ -935,28 +938,38 @@ async def test_onu_counters(dut):
 # Counter updates meeting APB accesses
 
 
-class OutputGate(Agent):
-    """Keeps out_tready low except while one released packet passes, and runs actions at set cycles.
-
-    It runs after the sink in each cycle, so its out_tready wins.
-    """
+class CycleActions(Agent):
+    """Runs actions in the drive phase of set cycles, after every other agent has driven."""
 
     def __init__(self, env):
         super().__init__(env.engine)
         self.env = env
-        self.open = False
-        self.release_at = None
         self.actions = {}
-        self.record_edge = None
-        self.packet_done = False
 
     def at(self, cycle, action):
         self.actions.setdefault(cycle, []).append(action)
 
     def edge(self):
-        cycle = self.engine.cycle
-        for action in self.actions.pop(cycle, []):
+        for action in self.actions.pop(self.engine.cycle, []):
             action()
+
+
+class OutputGate(CycleActions):
+    """Keeps out_tready low except while one released packet passes.
+
+    It runs after the sink in each cycle, so its out_tready wins.
+    """
+
+    def __init__(self, env):
+        super().__init__(env)
+        self.open = False
+        self.release_at = None
+        self.record_edge = None
+        self.packet_done = False
+
+    def edge(self):
+        cycle = self.engine.cycle
+        super().edge()
         if self.release_at == cycle:
             self.open = True
             self.release_at = None
@@ -1338,4 +1351,70 @@ async def test_code_reload_traffic(dut):
     during = [p for p in preds if p.accepted and p.profile.code_slot == 0
               and reload_open < p.grant.cycle < reload_commit]
     expect(len(during) >= 3, f"only {len(during)} slot 0 bursts were accepted during the reload")
+    want = env.expected_records()
+    expect(len(env.epoch.records) == want, f"{len(env.epoch.records)} records before the reset, model {want}")
+
+    # Open of slot 1 meeting the acceptance of a grant that names it. Which
+    # one wins depends on the cycle, which the testbench model cannot follow,
+    # so these grants start in the past, are late when accepted, and their
+    # records are checked here. Exactly one of open and grant may succeed.
+    main_epoch = env.epoch
+    await env.reset()
+    main_epoch.complete = True
+    sweep_epoch = env.epoch
+    small = codes.random_code(env.rng, 4, 12, min(16, ZMAX), name="small")
+    await env.sync(4, wait=False)
+    await fw.load_code(1, small)
+    await fw.set_profile(1, D64, max_err=8, window=4, code_slot=1)
+    await env.synced()
+    actions = env.engine.add(CycleActions(env))
+    open_command = rm.ct_cmd(rm.CT_OPEN, 1)
+    sweep_ops, outcomes, accepted = [], [], 0
+    for offset in range(-6, 10):
+        status = await fw.read(rm.CT_STATUS)
+        while slot_uses(status, 1):
+            await env.cycles(40)
+            status = await fw.read(rm.CT_STATUS)
+        if not status & 0b10:
+            await fw.load_code(1, small)
+        await env.cycles(40)
+        rejects_before = await fw.read(rm.CNT_REJECT)
+        env.frames.update()
+        frame, word = env.frames.frame, max(env.frames.word - 5, 0)
+        base = env.engine.cycle + 20
+        posted = {}
+        actions.at(base, lambda: posted.setdefault("txn", env.post_grant(98, word, 8, 1, frame=frame)))
+        actions.at(base + offset, lambda: posted.setdefault("op", env.apb.submit(rm.CT_CMD, True, open_command)))
+        while len(posted) < 2:
+            await env.cycles(1)
+        await posted["txn"].done.wait()
+        await posted["op"].done.wait()
+        await env.cycles(60)
+        op, txn = posted["op"], posted["txn"]
+        sweep_ops.append(op)
+        rejected = await fw.read(rm.CNT_REJECT) - rejects_before
+        delta = op.cycle - txn.cycle
+        where = f"open at delta {delta} from the grant handshake"
+        env.log.info(f"{where}: open {'refused' if op.err else 'done'}, grant {'rejected' if rejected else 'accepted'}")
+        expect(rejected in (0, 1), f"{where}: CNT_REJECT rose by {rejected}")
+        expect(op.err == (rejected == 0), f"{where}: open {'refused' if op.err else 'done'} and grant "
+                                          f"{'rejected' if rejected else 'accepted'}, exactly one must win")
+        accepted += rejected == 0
+        outcomes.append((delta, not op.err))
+    checks.failures += boundary_errors("open against acceptance", outcomes)
+    env.log.info(f"open against acceptance: deltas {sorted(outcomes)}")
+    await env.cycles(200)
+    count = cut(small.n, small.k, 0, 0, 8).count
+    records = sweep_epoch.records
+    expect(len(records) == accepted * count, f"{len(records)} records from {accepted} accepted late grants "
+                                            f"of {count} codewords")
+    expect(all(r.aborted and r.cause == rm.CAUSE_LATE and r.onu == 98 for r in records),
+           "a record of the late grants is not an aborted late record")
+
+    # the refused opens were expected to pass, so their complaints are dropped here
+    refused_cycles = {op.cycle for op in sweep_ops if op.err}
+    text = f"APB write {rm.CT_CMD:#06x} data {open_command:#x}: pslverr 1, expected 0"
+    env.engine.errors = [e for e in env.engine.errors
+                         if not (text in e and int(e.split(":")[0].split()[1]) in refused_cycles)]
+    env.epochs.remove(sweep_epoch)
     await checks.finish()
