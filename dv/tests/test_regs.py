@@ -215,7 +215,6 @@ def header_mismatches(header, kinds, spec):
 
     # registers: specification, header and testbench map
     regmap_used = set()
-    addresses = {}
     for name, address, access, reset in spec:
         in_header = macro(name)
         if callable(address):
@@ -232,14 +231,12 @@ def header_mismatches(header, kinds, spec):
                 if function is not None:
                     expect(function(i) == want, f"regmap {name.lower()}({i}) = {function(i):#x}, "
                                                 f"specification {want:#x}")
-                addresses[(name, i)] = want
         else:
             expect(kinds.get("NH_" + name) == "value", f"header lacks NH_{name}")
             expect(in_header == address, f"NH_{name} = {in_header}, specification {address:#x}")
             value = getattr(rm, name, None)
             expect(value == address, f"regmap {name} = {value}, specification {address:#x}")
             regmap_used.add(name)
-            addresses[(name, None)] = address
 
     # fields of the specification against the header and the testbench encoders
     for register, fields in SPEC_FIELDS.items():
@@ -1417,4 +1414,30 @@ async def test_code_reload_traffic(dut):
     env.engine.errors = [e for e in env.engine.errors
                          if not (text in e and int(e.split(":")[0].split()[1]) in refused_cycles)]
     env.epochs.remove(sweep_epoch)
+    await checks.finish()
+
+
+# High-water mark against overflow
+
+
+@cocotb.test()
+async def test_high_water_no_overflow(dut):
+    """Two-codeword bursts back to back at a quarter of the line rate, sink always ready: no overflow."""
+    code = small_r81()
+
+    # A 987-bit codeword arrives every 30 cycles. Codewords may be stopped
+    # below the floor here, but the forced stops must keep ingest from overflowing.
+    env = await bring_up(dut, "test_high_water_no_overflow", [(0, code)], allow_forced_stop=True,
+                         ready_prob=1.0, stall_prob=0.0)
+    checks = Checks(env)
+    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0, shorten=37)
+    words = -(-(2 * (code.n - 37)) // LANES)
+    for index in range(40):
+        env.burst(30 + index, 0, code, words, D64, window=4, shorten=37, ebn0_db=4.5)
+        if env.mac.pending() > 2:
+            await settle_grants(env)
+    await settle_grants(env)
+    await env.drain()
+    overflows = await env.fw.read(rm.CNT_OVERFLOW)
+    checks.expect(overflows == 0, f"CNT_OVERFLOW {overflows} with the sink always ready")
     await checks.finish()
