@@ -6,6 +6,7 @@ import zlib
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from nh_model import codes
 from nh_model.cut import cut
@@ -554,6 +555,30 @@ async def test_interrupts(dut):
         value = await fw.read(counter)
         want = counted[name] - cleared[name]
         expect(value == want, f"{name}: counter {value} at the end, model {want}")
+
+    # reset with an enabled status bit set drops irq and clears both registers
+    await fw.write(rm.IRQ_ENABLE, IRQ_ALL)
+    await fw.write(rm.CT_CMD, rm.ct_cmd(rm.CT_COMMIT, 1), expect_err=True)
+    await irq_is(1, "with the refusal bit set before the reset")
+    want = env.expected_records()
+    expect(len(env.epoch.records) == want, f"{len(env.epoch.records)} records before the reset, model {want}")
+    drained = env.epoch
+    levels = []
+
+    async def irq_in_reset():
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        levels.append(read_int(dut.irq))
+
+    await env.reset(during=lambda: cocotb.start_soon(irq_in_reset()))
+    drained.complete = True
+    await ReadOnly()
+    levels.append(read_int(dut.irq))
+    expect(levels == [0, 0], f"irq {levels} in reset and in the first cycle after it")
+    for addr in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.CNT_CT_REFUSED, rm.CNT_OVERFLOW):
+        value = await fw.read(addr)
+        expect(value == 0, f"{addr:#06x} reads {value:#x} after reset")
     await checks.finish()
 
 
@@ -863,7 +888,24 @@ async def test_onu_counters(dut):
     model = StatisticsModel()
     rng = env.rng
 
+    async def watch(onu, stop):
+        """Reads of one ONU's counters while its updates arrive: they never go down."""
+        last = [0, 0, 0]
+        while not stop:
+            for slot, addr in enumerate((rm.onu_corr(onu), rm.onu_failed(onu), rm.onu_miss(onu))):
+                value = await fw.read(addr)
+                expect(value >= last[slot], f"{addr:#06x} went down from {last[slot]} to {value} during traffic")
+                last[slot] = value
+            await env.cycles(int(rng.integers(1, 30)))
+
     async def traffic(rounds):
+        stop = []
+        watcher = cocotb.start_soon(watch(onus[int(rng.integers(len(onus)))], stop))
+        await traffic_rounds(rounds)
+        stop.append(True)
+        await watcher
+
+    async def traffic_rounds(rounds):
         for _ in range(rounds):
             kinds = ["corrected", "corrected", "clean", "failed", "miss", "collision", "late", "reject"]
             env.random.shuffle(kinds)
