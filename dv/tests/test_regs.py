@@ -621,7 +621,7 @@ def state_changes(before, after, allowed=()):
 
 @cocotb.test()
 async def test_pslverr(dut):
-    """Every PSLVERR case of the specification leaves the registers unchanged; an access in the first cycle after reset."""
+    """Every PSLVERR case leaves the registers unchanged, also in the first cycle after reset."""
     code, other = small_r81(), r50_code()
 
     # Back-to-back noisy bursts can reach SC_HIGH_MARK, so forced stops are legal.
@@ -1265,7 +1265,10 @@ def slot_uses(status, slot):
 
 @cocotb.test()
 async def test_code_reload_traffic(dut):
-    """Code slot 1 reloads while slot 0 decodes, then traffic moves to the new code; open of a slot in use is refused."""
+    """Code slot 1 reloads while slot 0 decodes, then traffic moves to the new code.
+
+    An open of a slot in use is refused, also when it meets the grant's acceptance.
+    """
     code_a, code_b = codes.r81(min(64, ZMAX)), r50_code()
     code_c = codes.r81(min(32, ZMAX))
 
@@ -1434,7 +1437,8 @@ async def test_code_reload_traffic(dut):
         rejected = await fw.read(rm.CNT_REJECT) - rejects_before
         delta = op.cycle - txn.cycle
         where = f"open at delta {delta} from the grant handshake"
-        env.log.info(f"{where}: open {'refused' if op.err else 'done'}, grant {'rejected' if rejected else 'accepted'}")
+        env.log.info(f"{where}: open {'refused' if op.err else 'done'}, "
+                     f"grant {'rejected' if rejected else 'accepted'}")
         expect(rejected in (0, 1), f"{where}: CNT_REJECT rose by {rejected}")
         expect(op.err == (rejected == 0), f"{where}: open {'refused' if op.err else 'done'} and grant "
                                           f"{'rejected' if rejected else 'accepted'}, exactly one must win")
