@@ -6,8 +6,10 @@ import zlib
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from nh_model import codes
+from nh_model.cut import cut
 
 from tb import regmap as rm
 from tb.agents import Agent, read_int
@@ -214,7 +216,6 @@ def header_mismatches(header, kinds, spec):
 
     # registers: specification, header and testbench map
     regmap_used = set()
-    addresses = {}
     for name, address, access, reset in spec:
         in_header = macro(name)
         if callable(address):
@@ -231,14 +232,12 @@ def header_mismatches(header, kinds, spec):
                 if function is not None:
                     expect(function(i) == want, f"regmap {name.lower()}({i}) = {function(i):#x}, "
                                                 f"specification {want:#x}")
-                addresses[(name, i)] = want
         else:
             expect(kinds.get("NH_" + name) == "value", f"header lacks NH_{name}")
             expect(in_header == address, f"NH_{name} = {in_header}, specification {address:#x}")
             value = getattr(rm, name, None)
             expect(value == address, f"regmap {name} = {value}, specification {address:#x}")
             regmap_used.add(name)
-            addresses[(name, None)] = address
 
     # fields of the specification against the header and the testbench encoders
     for register, fields in SPEC_FIELDS.items():
@@ -556,6 +555,30 @@ async def test_interrupts(dut):
         value = await fw.read(counter)
         want = counted[name] - cleared[name]
         expect(value == want, f"{name}: counter {value} at the end, model {want}")
+
+    # reset with an enabled status bit set drops irq and clears both registers
+    await fw.write(rm.IRQ_ENABLE, IRQ_ALL)
+    await fw.write(rm.CT_CMD, rm.ct_cmd(rm.CT_COMMIT, 1), expect_err=True)
+    await irq_is(1, "with the refusal bit set before the reset")
+    want = env.expected_records()
+    expect(len(env.epoch.records) == want, f"{len(env.epoch.records)} records before the reset, model {want}")
+    drained = env.epoch
+    levels = []
+
+    async def irq_in_reset():
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        levels.append(read_int(dut.irq))
+
+    await env.reset(during=lambda: cocotb.start_soon(irq_in_reset()))
+    drained.complete = True
+    await ReadOnly()
+    levels.append(read_int(dut.irq))
+    expect(levels == [0, 0], f"irq {levels} in reset and in the first cycle after it")
+    for addr in (rm.IRQ_STATUS, rm.IRQ_ENABLE, rm.CNT_CT_REFUSED, rm.CNT_OVERFLOW):
+        value = await fw.read(addr)
+        expect(value == 0, f"{addr:#06x} reads {value:#x} after reset")
     await checks.finish()
 
 
@@ -598,7 +621,7 @@ def state_changes(before, after, allowed=()):
 
 @cocotb.test()
 async def test_pslverr(dut):
-    """Every PSLVERR case of the specification leaves the registers unchanged; an access in the first cycle after reset."""
+    """Every PSLVERR case leaves the registers unchanged, also in the first cycle after reset."""
     code, other = small_r81(), r50_code()
 
     # Back-to-back noisy bursts can reach SC_HIGH_MARK, so forced stops are legal.
@@ -673,7 +696,9 @@ async def test_pslverr(dut):
     async def refused(what, addr, value):
         nonlocal reference
         reference = await read_state(fw, state)
-        await fw.write(addr, value, expect_err=True)
+        op = await fw.write(addr, value, expect_err=True)
+        if addr == rm.CT_CMD:
+            expect(op.waits >= 1, f"refused {what}: CT_CMD write without a wait state")
         now = await read_state(fw, state)
         changes = state_changes(reference, now, (rm.CNT_CT_REFUSED, rm.IRQ_STATUS))
         expect(not changes, f"refused {what} changed registers: {changes[:6]}")
@@ -863,7 +888,24 @@ async def test_onu_counters(dut):
     model = StatisticsModel()
     rng = env.rng
 
+    async def watch(onu, stop):
+        """Reads of one ONU's counters while its updates arrive: they never go down."""
+        last = [0, 0, 0]
+        while not stop:
+            for slot, addr in enumerate((rm.onu_corr(onu), rm.onu_failed(onu), rm.onu_miss(onu))):
+                value = await fw.read(addr)
+                expect(value >= last[slot], f"{addr:#06x} went down from {last[slot]} to {value} during traffic")
+                last[slot] = value
+            await env.cycles(int(rng.integers(1, 30)))
+
     async def traffic(rounds):
+        stop = []
+        watcher = cocotb.start_soon(watch(onus[int(rng.integers(len(onus)))], stop))
+        await traffic_rounds(rounds)
+        stop.append(True)
+        await watcher
+
+    async def traffic_rounds(rounds):
         for _ in range(rounds):
             kinds = ["corrected", "corrected", "clean", "failed", "miss", "collision", "late", "reject"]
             env.random.shuffle(kinds)
@@ -935,28 +977,38 @@ async def test_onu_counters(dut):
 # Counter updates meeting APB accesses
 
 
-class OutputGate(Agent):
-    """Keeps out_tready low except while one released packet passes, and runs actions at set cycles.
-
-    It runs after the sink in each cycle, so its out_tready wins.
-    """
+class CycleActions(Agent):
+    """Runs actions in the drive phase of set cycles, after every other agent has driven."""
 
     def __init__(self, env):
         super().__init__(env.engine)
         self.env = env
-        self.open = False
-        self.release_at = None
         self.actions = {}
-        self.record_edge = None
-        self.packet_done = False
 
     def at(self, cycle, action):
         self.actions.setdefault(cycle, []).append(action)
 
     def edge(self):
-        cycle = self.engine.cycle
-        for action in self.actions.pop(cycle, []):
+        for action in self.actions.pop(self.engine.cycle, []):
             action()
+
+
+class OutputGate(CycleActions):
+    """Keeps out_tready low except while one released packet passes.
+
+    It runs after the sink in each cycle, so its out_tready wins.
+    """
+
+    def __init__(self, env):
+        super().__init__(env)
+        self.open = False
+        self.release_at = None
+        self.record_edge = None
+        self.packet_done = False
+
+    def edge(self):
+        cycle = self.engine.cycle
+        super().edge()
         if self.release_at == cycle:
             self.open = True
             self.release_at = None
@@ -1213,7 +1265,10 @@ def slot_uses(status, slot):
 
 @cocotb.test()
 async def test_code_reload_traffic(dut):
-    """Code slot 1 reloads while slot 0 decodes, then traffic moves to the new code; open of a slot in use is refused."""
+    """Code slot 1 reloads while slot 0 decodes, then traffic moves to the new code.
+
+    An open of a slot in use is refused, also when it meets the grant's acceptance.
+    """
     code_a, code_b = codes.r81(min(64, ZMAX)), r50_code()
     code_c = codes.r81(min(32, ZMAX))
 
@@ -1338,4 +1393,97 @@ async def test_code_reload_traffic(dut):
     during = [p for p in preds if p.accepted and p.profile.code_slot == 0
               and reload_open < p.grant.cycle < reload_commit]
     expect(len(during) >= 3, f"only {len(during)} slot 0 bursts were accepted during the reload")
+    want = env.expected_records()
+    expect(len(env.epoch.records) == want, f"{len(env.epoch.records)} records before the reset, model {want}")
+
+    # Open of slot 1 meeting the acceptance of a grant that names it. Which
+    # one wins depends on the cycle, which the testbench model cannot follow,
+    # so these grants start in the past, are late when accepted, and their
+    # records are checked here. Exactly one of open and grant may succeed.
+    main_epoch = env.epoch
+    await env.reset()
+    main_epoch.complete = True
+    sweep_epoch = env.epoch
+    small = codes.random_code(env.rng, 4, 12, min(16, ZMAX), name="small")
+    await env.sync(4, wait=False)
+    await fw.load_code(1, small)
+    await fw.set_profile(1, D64, max_err=8, window=4, code_slot=1)
+    await env.synced()
+    actions = env.engine.add(CycleActions(env))
+    open_command = rm.ct_cmd(rm.CT_OPEN, 1)
+    sweep_ops, outcomes, accepted = [], [], 0
+    for offset in range(-6, 10):
+        status = await fw.read(rm.CT_STATUS)
+        while slot_uses(status, 1):
+            await env.cycles(40)
+            status = await fw.read(rm.CT_STATUS)
+        if not status & 0b10:
+            await fw.load_code(1, small)
+        await env.cycles(40)
+        rejects_before = await fw.read(rm.CNT_REJECT)
+        env.frames.update()
+        frame, word = env.frames.frame, max(env.frames.word - 5, 0)
+        base = env.engine.cycle + 20
+        posted = {}
+        actions.at(base, lambda: posted.setdefault("txn", env.post_grant(98, word, 8, 1, frame=frame)))
+        actions.at(base + offset, lambda: posted.setdefault("op", env.apb.submit(rm.CT_CMD, True, open_command)))
+        while len(posted) < 2:
+            await env.cycles(1)
+        await posted["txn"].done.wait()
+        await posted["op"].done.wait()
+        await env.cycles(60)
+        op, txn = posted["op"], posted["txn"]
+        sweep_ops.append(op)
+        rejected = await fw.read(rm.CNT_REJECT) - rejects_before
+        delta = op.cycle - txn.cycle
+        where = f"open at delta {delta} from the grant handshake"
+        env.log.info(f"{where}: open {'refused' if op.err else 'done'}, "
+                     f"grant {'rejected' if rejected else 'accepted'}")
+        expect(rejected in (0, 1), f"{where}: CNT_REJECT rose by {rejected}")
+        expect(op.err == (rejected == 0), f"{where}: open {'refused' if op.err else 'done'} and grant "
+                                          f"{'rejected' if rejected else 'accepted'}, exactly one must win")
+        accepted += rejected == 0
+        outcomes.append((delta, not op.err))
+    checks.failures += boundary_errors("open against acceptance", outcomes)
+    env.log.info(f"open against acceptance: deltas {sorted(outcomes)}")
+    await env.cycles(200)
+    count = cut(small.n, small.k, 0, 0, 8).count
+    records = sweep_epoch.records
+    expect(len(records) == accepted * count, f"{len(records)} records from {accepted} accepted late grants "
+                                            f"of {count} codewords")
+    expect(all(r.aborted and r.cause == rm.CAUSE_LATE and r.onu == 98 for r in records),
+           "a record of the late grants is not an aborted late record")
+
+    # the refused opens were expected to pass, so their complaints are dropped here
+    refused_cycles = {op.cycle for op in sweep_ops if op.err}
+    text = f"APB write {rm.CT_CMD:#06x} data {open_command:#x}: pslverr 1, expected 0"
+    env.engine.errors = [e for e in env.engine.errors
+                         if not (text in e and int(e.split(":")[0].split()[1]) in refused_cycles)]
+    env.epochs.remove(sweep_epoch)
+    await checks.finish()
+
+
+# High-water mark against overflow
+
+
+@cocotb.test()
+async def test_high_water_no_overflow(dut):
+    """Two-codeword bursts back to back at a quarter of the line rate, sink always ready: no overflow."""
+    code = small_r81()
+
+    # A 987-bit codeword arrives every 30 cycles. Codewords may be stopped
+    # below the floor here, but the forced stops must keep ingest from overflowing.
+    env = await bring_up(dut, "test_high_water_no_overflow", [(0, code)], allow_forced_stop=True,
+                         ready_prob=1.0, stall_prob=0.0)
+    checks = Checks(env)
+    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0, shorten=37)
+    words = -(-(2 * (code.n - 37)) // LANES)
+    for index in range(40):
+        env.burst(30 + index, 0, code, words, D64, window=4, shorten=37, ebn0_db=4.5)
+        if env.mac.pending() > 2:
+            await settle_grants(env)
+    await settle_grants(env)
+    await env.drain()
+    overflows = await env.fw.read(rm.CNT_OVERFLOW)
+    checks.expect(overflows == 0, f"CNT_OVERFLOW {overflows} with the sink always ready")
     await checks.finish()
