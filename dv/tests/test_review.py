@@ -541,3 +541,94 @@ async def test_abort_in_payload(dut):
     for text in errors[:40]:
         env.log.error(text)
     assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+
+
+class GrantReadyProbe:
+    """Samples grant_tready every cycle while a grant waits at the port."""
+
+    def __init__(self, env):
+        self.env = env
+        self.low_while_waiting = []
+
+    def reset_done(self):
+        pass
+
+    def edge(self):
+        pass
+
+    def sample(self):
+        env = self.env
+        if env.engine.in_reset or not env.grant_port.pending():
+            return
+        if not int(env.dut.grant_tready.value):
+            self.low_while_waiting.append(env.engine.cycle)
+
+
+def entries_in_use(env, cycle):
+    """Accepted bursts whose last record beat had not left by the end of cycle."""
+    accepted = sum(1 for g in env.epoch.grants if 0 <= g.cycle <= cycle)
+    # the sink stamps a record in the cycle after its beat moved
+    released = sum(1 for rec in env.epoch.records if rec.last and rec.cycle - 1 <= cycle)
+    return accepted - released
+
+
+@cocotb.test()
+async def test_long_sink_stall(dut):
+    """A long sink stall under one-codeword bursts fills the burst table, and nothing is lost."""
+    code = codes.r81(min(16, ZMAX))
+    # With the sink stalled the reorder buffer and then ingest fill up, so
+    # later bursts are aborted on overflow and decoding is stopped early.
+    env = await bring_up(dut, "test_long_sink_stall", [(0, code)], rate=FULL_RATE, frame_words=2048,
+                         ready_prob=0.0, stall_prob=0.0, allow_overflow=True, allow_forced_stop=True)
+    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
+    await env.cycles(60)
+    probe = env.engine.add(GrantReadyProbe(env))
+
+    table = rm.BURST_TABLE
+    extra = 8
+    words = code.n // LANES + 1
+    for i in range(table):
+        env.burst(i % 256, 0, code, words, D64, window=4)
+    first_end = env.epoch.plans[-1].last_word
+
+    # The bursts held back at the port start well after the stall ends, so
+    # they are accepted in time to open.
+    resume_word = first_end + 400
+    late_start = resume_word + 2500
+    for i in range(extra):
+        env.burst(200 + i, 0, code, words, D64, window=4, open_word=late_start if i == 0 else None)
+
+    while env.pma.next_word < resume_word:
+        await env.cycles(50)
+    status = await env.fw.read(rm.STATUS)
+    in_use_read = (status >> 16) & 0xFF
+    accepted_during_stall = sum(1 for g in env.epoch.grants if g.cycle >= 0)
+    stall_end = env.engine.cycle
+    env.sink.ready_prob = 1.0
+    await settle_grants(env)
+    await env.drain()
+    errors = env.check()
+
+    failures = []
+    if accepted_during_stall != table:
+        failures.append(f"{accepted_during_stall} grants accepted during the stall, expected {table}")
+    if in_use_read != table:
+        failures.append(f"STATUS reads {in_use_read} burst table entries in use during the stall, expected {table}")
+    over = [g for g in env.epoch.grants if g.cycle >= 0 and entries_in_use(env, g.cycle - 1) >= table]
+    if over:
+        first = over[0]
+        left = sorted(rec.cycle - 1 for rec in env.epoch.records if rec.last and rec.cycle - 1 < first.cycle + 20)
+        failures.append(f"{len(over)} grants accepted while {table} bursts still had records to send, "
+                        f"first at cycle {first.cycle}; last record beats left at cycles {left[-4:]}")
+    full_since = sorted(g.cycle for g in env.epoch.grants if g.cycle >= 0)[table - 1]
+    low = set(probe.low_while_waiting)
+    high = [c for c in range(full_since + 1, stall_end) if c not in low]
+    if high:
+        failures.append(f"grant_tready high for {len(high)} cycles with the table full, first at cycle {high[0]}")
+    overflows = await env.fw.read(rm.CNT_OVERFLOW)
+    env.log.info(f"burst table full from cycle {full_since} to {stall_end}, {overflows} overflows; "
+                 f"scoreboard: {env.scoreboard.tally.line()}")
+    errors += failures
+    for text in errors[:40]:
+        env.log.error(text)
+    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
