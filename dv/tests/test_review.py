@@ -7,12 +7,13 @@ from dataclasses import dataclass
 import cocotb
 import numpy as np
 
-from nh_model import codes
+from nh_model import channel, codes, fixed
 from nh_model.cut import cut, transmitted_positions
 
 from tb import regmap as rm
 from tb.env import Env
 from tb.line import D64, FULL_RATE, LANES
+from tb.tlm import StimulusError, Tlm
 
 SEED = int(os.environ.get("NH_SEED", "1"))
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
@@ -629,6 +630,102 @@ async def test_long_sink_stall(dut):
     env.log.info(f"burst table full from cycle {full_since} to {stall_end}, {overflows} overflows; "
                  f"scoreboard: {env.scoreboard.tally.line()}")
     errors += failures
+    for text in errors[:40]:
+        env.log.error(text)
+    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+
+
+def set_noise(env, plan, index, ebn0_db, converge=None, tries=400):
+    """Replace the LLRs of codeword index of a placed burst by noisy ones before the line sends them.
+
+    With converge=(first, last) the noise is drawn again until the model
+    converges within first to last iterations.
+    """
+    image, code = plan.image, plan.image.code
+    layout = cut(code.n, code.k, image.puncture, image.shorten, image.words)
+    s = layout.shortening(index)
+    start = image.preamble_bits + image.delim.length + layout.start(index)
+    length = layout.length(index)
+    line = env.epoch.line
+    if not any(segment is image.llr for _, segment in line.segments):
+        raise StimulusError("the burst image is not on the line as placed")
+    if LANES * line.made > plan.lock - image.delim_end + start:
+        raise StimulusError(f"codeword {index} is already on the line")
+    bits = image.bits[start:start + length]
+    rate = (code.k - s) / length
+    for _ in range(tries):
+        llr = channel.quantize(channel.bpsk_awgn(env.rng, bits, ebn0_db, rate))
+        if converge is None:
+            break
+        result = fixed.decode(code, channel.decoder_input(llr, code.n, code.k, image.puncture, s), converge[1])
+        if result.converged and result.iters >= converge[0]:
+            break
+    else:
+        raise StimulusError(f"no noise at {ebn0_db} dB converges in {converge[0]} to {converge[1]} iterations")
+    image.llr[start:start + length] = llr
+
+
+async def back_to_back(env, count, place, pending=4, ahead_words=400):
+    """Place count bursts one after the other at minimum guard, a few grants at a time."""
+    for i in range(count):
+        while env.mac.pending() >= pending or env.epoch.line.plan_end // LANES > env.pma.next_word + ahead_words:
+            await env.cycles(10)
+        place(i)
+
+
+def records_of(env, onu):
+    return [rec for rec in env.epoch.records if rec.onu == onu]
+
+
+@cocotb.test()
+async def test_slow_first_codeword(dut):
+    """A first codeword that runs to the cap holds back full codewords while short bursts arrive at minimum guard."""
+    code = codes.r81(min(64, ZMAX))
+
+    # Rounds of (onu, codewords in the slow burst, SC_CAP). At a quarter of
+    # the line rate a burst of nine full codewords outlasts a codeword that
+    # runs to the default cap, so the second round raises the cap to keep the
+    # first codeword decoding while the rest of its burst and the short bursts
+    # arrive.
+    rounds = [(90, 4, 16), (91, 9, 40)]
+    shorts = 40
+
+    # A quarter of the line rate at ZMAX=64 gives the decoder the same budget
+    # per codeword as the full rate at ZMAX=256. Only the slow codewords may be
+    # stopped by the high-water mark.
+    env = await bring_up(dut, "test_slow_first_codeword", [(0, code)], ready_prob=1.0, stall_prob=0.0,
+                         allow_forced_stop={onu for onu, _, _ in rounds})
+    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
+    await env.cycles(60)
+    short_words = (code.n - code.k) // LANES + 1
+    assert cut(code.n, code.k, 0, 0, short_words).count == 1, "short burst does not carry one codeword"
+    slow_plans = []
+    for onu, count, cap in rounds:
+        await env.fw.set_budget(cap=cap)
+        slow = env.burst(onu, 0, code, (count * code.n) // LANES, D64, window=4)
+        set_noise(env, slow, 0, 1.5)
+        slow_plans.append((slow, cap))
+        await back_to_back(env, shorts, lambda i: env.burst(100 + i, 0, code, short_words, D64, window=4))
+        await settle_grants(env)
+        await env.drain()
+    errors = env.check()
+
+    for plan, cap in slow_plans:
+        pred = next(p for p in env.predictions if p.grant is plan.txn)
+        if Tlm.decode(code, pred.codewords[0], cap).converged:
+            errors.append(f"stimulus: the first codeword of onu {plan.txn.onu} converges within the cap")
+        recs = records_of(env, plan.txn.onu)
+        if not recs:
+            continue
+        followers = range(pred.burst + 1, pred.burst + 1 + shorts)
+        overtaken = sum(1 for rec in env.epoch.records if rec.burst in followers and rec.cycle < recs[0].cycle)
+        env.log.info(f"slow codeword at cap {cap}: {recs[0].brief()}; {overtaken} short bursts delivered "
+                     "before it")
+        if not overtaken:
+            errors.append(f"stimulus: no short burst overtook the slow codeword of onu {plan.txn.onu}")
+    overflows = await env.fw.read(rm.CNT_OVERFLOW)
+    if overflows:
+        errors.append(f"CNT_OVERFLOW reads {overflows}")
     for text in errors[:40]:
         env.log.error(text)
     assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
