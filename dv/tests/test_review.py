@@ -729,3 +729,67 @@ async def test_slow_first_codeword(dut):
     for text in errors[:40]:
         env.log.error(text)
     assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+
+
+@cocotb.test()
+async def test_high_water(dut):
+    """Noisy codewords in all four decoder slots while ingest fills to the high-water mark."""
+    code = codes.r81(min(16, ZMAX))
+    noisy = {10, 11, 12}
+    env = await bring_up(dut, "test_high_water", [(0, code)], ready_prob=1.0, stall_prob=0.0,
+                         allow_forced_stop=noisy)
+    floor = 24
+    await env.fw.set_budget(floor=floor, cap=32)
+    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
+    await env.cycles(60)
+    high_mark = await env.fw.read(rm.SC_HIGH_MARK)
+    probe = LevelProbe(env)
+    cocotb.start_soon(probe.run())
+
+    def words(count):
+        return -(-(count * code.n) // LANES)
+
+    # Phases: the noisy codewords fill the decoder slots first, then
+    # codewords that converge in a few iterations wait in ingest. The last
+    # phase has one noisy codeword well ahead of three that converge late
+    # but within the floor, which must not be stopped.
+    phases = [
+        ("four noisy, level below the mark", 10, 4, 0, high_mark - 1),
+        ("four noisy, level at the mark", 12, 4, 0, high_mark),
+        ("one noisy ahead of three slow clean", 11, 1, 3, high_mark),
+    ]
+    spans = []
+    for name, noisy_onu, noisy_count, slow_count, waiting in phases:
+        start = env.engine.cycle
+        env.burst(noisy_onu, 0, code, words(noisy_count), D64, window=4, ebn0_db=1.0)
+        if slow_count:
+            slow = env.burst(30, 0, code, words(slow_count), D64, window=4, gap_bits=20 * LANES)
+            for index in range(slow_count):
+                set_noise(env, slow, index, 3.0, converge=(12, floor - 2))
+        env.burst(20, 0, code, words(waiting), D64, window=4, ebn0_db=5.0)
+        await settle_grants(env)
+        await env.drain()
+        spans.append((name, noisy_onu, waiting, start, env.engine.cycle))
+    probe.running = False
+    errors = env.check()
+
+    for name, noisy_onu, waiting, start, end in spans:
+        forced = [rec for rec in records_of(env, noisy_onu) if rec.failed and rec.iters < floor]
+        level = probe.highest(start, end)
+        env.log.info(f"{name}: highest ingest level read {level}, forced stops "
+                     + (", ".join(rec.brief() for rec in forced) or "none"))
+        if level is None or level > high_mark:
+            errors.append(f"{name}: ingest level {level} above the high-water mark {high_mark}")
+        expect = 1 if waiting >= high_mark else 0
+        if waiting >= high_mark and level != high_mark:
+            errors.append(f"stimulus: {name}: ingest level reached {level}, not the mark {high_mark}")
+        if waiting < high_mark and level is not None and level >= high_mark:
+            errors.append(f"stimulus: {name}: ingest level reached the mark")
+        if len(forced) != expect:
+            errors.append(f"{name}: {len(forced)} codewords stopped below the floor, expected {expect}")
+    overflows = await env.fw.read(rm.CNT_OVERFLOW)
+    if overflows:
+        errors.append(f"CNT_OVERFLOW reads {overflows}")
+    for text in errors[:40]:
+        env.log.error(text)
+    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
