@@ -793,3 +793,40 @@ async def test_high_water(dut):
     for text in errors[:40]:
         env.log.error(text)
     assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+
+
+@cocotb.test()
+async def test_short_burst_stress(dut):
+    """Back-to-back bursts of one full codeword and one just above N - K, at minimum guard."""
+    code = codes.r81(min(64, ZMAX))
+    # The codeword rate outruns the floor rate on purpose, so forced stops are legal.
+    env = await bring_up(dut, "test_short_burst_stress", [(0, code)], ready_prob=1.0, stall_prob=0.0,
+                         allow_forced_stop=True)
+    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
+    await env.cycles(60)
+    words = -(-(2 * code.n - code.k + 1) // LANES)
+    layout = cut(code.n, code.k, 0, 0, words)
+    assert layout.count == 2 and layout.extra, f"{words} words do not cut into a full and a short codeword"
+    # At 2 dB the full codewords do not converge, so their iteration counts
+    # show what the decoder sustains at this codeword rate.
+    await back_to_back(env, 40, lambda i: env.burst(i, 0, code, words, D64, window=4, ebn0_db=2.0))
+    await settle_grants(env)
+    await env.drain()
+    errors = env.check()
+
+    decoded = [rec for rec in env.epoch.records if not rec.aborted]
+    floor = env.epoch.floor
+    if decoded:
+        iters = np.array([rec.iters for rec in decoded])
+        failed = np.array([rec.iters for rec in decoded if rec.failed])
+        below = int(np.count_nonzero(failed < floor))
+        env.log.info(f"short-burst stress: {len(decoded)} codewords, average {iters.mean():.2f} iterations "
+                     f"(min {iters.min()}, max {iters.max()}); {len(failed)} did not converge, average "
+                     f"{failed.mean() if len(failed) else 0:.2f} iterations, {below} stopped below the floor "
+                     f"of {floor}")
+    overflows = await env.fw.read(rm.CNT_OVERFLOW)
+    if overflows:
+        errors.append(f"CNT_OVERFLOW reads {overflows}")
+    for text in errors[:40]:
+        env.log.error(text)
+    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
