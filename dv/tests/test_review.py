@@ -12,8 +12,8 @@ from nh_model.cut import cut, transmitted_positions
 
 from tb import regmap as rm
 from tb.env import Env
-from tb.line import D64, FULL_RATE, LANES
-from tb.tlm import StimulusError, Tlm
+from tb.line import D32, D64, FULL_RATE, LANES
+from tb.tlm import PROFILE_SETTLE, GrantTxn, Profile, StimulusError, Tlm
 
 SEED = int(os.environ.get("NH_SEED", "1"))
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
@@ -827,6 +827,173 @@ async def test_short_burst_stress(dut):
     overflows = await env.fw.read(rm.CNT_OVERFLOW)
     if overflows:
         errors.append(f"CNT_OVERFLOW reads {overflows}")
+    for text in errors[:40]:
+        env.log.error(text)
+    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+
+
+class CycleHook:
+    """Runs callbacks in the drive phase of a given cycle, after every agent has driven."""
+
+    def __init__(self, engine):
+        self.engine = engine
+        self.due = []
+
+    def at(self, cycle, call):
+        self.due.append((cycle, call))
+
+    def reset_done(self):
+        pass
+
+    def edge(self):
+        now = [call for cycle, call in self.due if cycle == self.engine.cycle]
+        self.due = [(cycle, call) for cycle, call in self.due if cycle != self.engine.cycle]
+        for call in now:
+            call()
+
+    def sample(self):
+        pass
+
+
+PROFILE_FIELDS = {
+    "old": dict(delim=D64, max_err=8, window=4, puncture=0, shorten=100),
+    "new": dict(delim=D32, max_err=2, window=4, puncture=0, shorten=400),
+}
+
+
+def active_profile(fields, code_slot=0):
+    delim = fields["delim"]
+    return Profile(delim.value, delim.length, fields["max_err"], fields["window"], fields["puncture"],
+                   fields["shorten"], code_slot, True)
+
+
+async def write_shadow(env, number, fields, code_slot=0):
+    fw, delim = env.fw, fields["delim"]
+    await fw.write(rm.prf_delim_lo(number), delim.value & 0xFFFFFFFF)
+    await fw.write(rm.prf_delim_hi(number), delim.value >> 32)
+    await fw.write(rm.prf_search(number), rm.search_word(delim.length, fields["max_err"], fields["window"]))
+    await fw.write(rm.prf_cut(number), rm.cut_word(fields["puncture"], fields["shorten"]))
+    await fw.write(rm.prf_mode(number), rm.mode_word(code_slot, True))
+
+
+async def commit_at_acceptance(env, hook, number, code, offset, onu):
+    """Commit profile number's shadow offset cycles after (or before, when negative) a grant's acceptance.
+
+    The old profile is active and the new one waits in the shadow. The burst
+    on the line follows the profile that the specification gives the grant.
+    """
+    sees_new = offset < 0
+    fields = PROFILE_FIELDS["new" if sees_new else "old"]
+    env.fw.profiles[number] = active_profile(fields)
+    open_word = max(env.epoch.line.plan_end // LANES + 2, env.pma.next_word + 150)
+    frame, start_word = env.position(open_word)
+    words = 20
+    txn = GrantTxn(frame, start_word, words, onu, number)
+    env.burst(onu, number, code, words, fields["delim"], puncture=fields["puncture"], shorten=fields["shorten"],
+              window=fields["window"], open_word=open_word, back_words=0, txn=txn)
+
+    # The APB write completes two cycles after it is queued and the grant moves
+    # one cycle after it is queued, when grant_tready is high.
+    commit = {}
+    now = env.engine.cycle + 2
+
+    def queue_commit():
+        commit["op"] = env.apb.submit(rm.prf_commit(number), True, 0)
+
+    def queue_grant():
+        env.grant_port.post(txn, rm.pack_grant(frame, start_word, words, onu, number))
+        env.epoch.grants.append(txn)
+
+    hook.at(now, queue_commit)
+    hook.at(now + 1 - offset, queue_grant)
+    while txn.cycle < 0 or "op" not in commit:
+        await env.cycles(1)
+    op = commit["op"]
+    await op.done.wait()
+    landed = op.cycle - txn.cycle
+    if landed != offset:
+        raise StimulusError(f"commit completed {landed} cycles after the acceptance, planned {offset}")
+
+    # The TLM refuses a commit within PROFILE_SETTLE cycles after an acceptance,
+    # although the specification decides it (the grant sees the old profile),
+    # so the commit is logged past that window. No grant is accepted in between.
+    logged = op.cycle if sees_new else txn.cycle + PROFILE_SETTLE + 1
+    env.epoch.profile_log.append((logged, number, active_profile(PROFILE_FIELDS["new"])))
+    env.fw.profiles[number] = active_profile(PROFILE_FIELDS["new"])
+    await env.cycles(PROFILE_SETTLE + 2)
+    return txn
+
+
+@cocotb.test()
+async def test_code_reload_refused(dut):
+    """Opens of a code slot that a queued or decoding burst uses are refused, and a commit meets an acceptance."""
+    small, other = codes.r81(min(16, ZMAX)), codes.r50(min(16, ZMAX))
+    env = await bring_up(dut, "test_code_reload_refused", [(0, small), (1, other)])
+    fw = env.fw
+    failures = []
+
+    def expect(cond, text):
+        if not cond:
+            failures.append(text)
+
+    await fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
+    await fw.set_profile(1, D64, max_err=8, window=4, code_slot=1)
+    await env.cycles(60)
+
+    # a queued grant holds its code slot
+    queued = env.burst(5, 0, small, 40, D64, window=4, lead_words=300)
+    await queued.txn.done.wait()
+    await env.cycles(40)
+    status = await fw.read(rm.CT_STATUS)
+    expect((status >> 8) & 0xFF == 1 and (status >> 16) & 0xFF == 0,
+           f"CT_STATUS {status:#x} with one queued grant on slot 0")
+    await fw.load_code(0, codes.r81(min(32, ZMAX)), expect_refusal=True)
+    expect(await fw.read(rm.CNT_CT_REFUSED) == 1, "CNT_CT_REFUSED after an open of a queued grant's slot")
+    expect(await fw.read(rm.IRQ_STATUS) & rm.IRQ_CT_REFUSED, "code table refusal bit not set")
+    status = await fw.read(rm.CT_STATUS)
+    expect(status & 0xF == 0x3, f"CT_STATUS {status:#x} after a refused open, both slots should stay valid")
+    expect(env.pma.next_word < queued.open_word, "the queued burst opened before the refused open")
+
+    # the other slot reloads while slot 0 is in use
+    reloaded = await fw.load_code(1, codes.r50(min(32, ZMAX)))
+    await env.cycles(60)
+    env.burst(6, 1, reloaded, 30, D64, window=4)
+
+    # still refused while the queued burst decodes
+    while env.pma.next_word <= queued.open_word + 4:
+        await env.cycles(10)
+    await fw.load_code(0, codes.r81(min(32, ZMAX)), expect_refusal=True)
+    expect(await fw.read(rm.CNT_CT_REFUSED) == 2, "CNT_CT_REFUSED after an open during the burst")
+    await settle_grants(env)
+    await env.drain()
+
+    # free once the last record has left
+    status = await fw.read(rm.CT_STATUS)
+    expect((status >> 8) & 0xFFFF == 0, f"CT_STATUS {status:#x} after every record left")
+    larger = await fw.load_code(0, codes.r81(min(32, ZMAX)))
+    await env.cycles(60)
+    env.burst(7, 0, larger, 40, D64, window=4)
+    await settle_grants(env)
+    await env.drain()
+
+    # profile commit one cycle before, in and one cycle after the acceptance cycle
+    hook = env.engine.add(CycleHook(env.engine))
+    for offset in (-1, 0, 1):
+        await fw.set_profile(3, PROFILE_FIELDS["old"]["delim"], max_err=8, window=4, shorten=100, code_slot=0)
+        await write_shadow(env, 3, PROFILE_FIELDS["new"])
+        await env.cycles(100)
+        onu = 40 + offset
+        await commit_at_acceptance(env, hook, 3, larger, offset, onu)
+        await env.drain()
+        seen = "new" if offset < 0 else "old"
+        recs = records_of(env, onu)
+        info = larger.k - PROFILE_FIELDS[seen]["shorten"]
+        env.log.info(f"commit {offset:+d} cycles from the acceptance: "
+                     + "; ".join(rec.brief() for rec in recs))
+        expect(recs and not recs[0].aborted and recs[0].info_bits == info,
+               f"commit {offset:+d} cycles from the acceptance: first record should carry the {seen} "
+               f"profile's {info} information bits")
+    errors = env.check() + failures
     for text in errors[:40]:
         env.log.error(text)
     assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
