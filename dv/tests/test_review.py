@@ -328,8 +328,10 @@ def profile_key(item):
 
 
 async def run_sweep(dut, name, groups, stride, limit):
-    # Full line rate and codewords that converge in one or two iterations, so
-    # the decoder keeps up between bursts and any overflow comes from ingest.
+    # Full line rate, with codewords that converge in one or two iterations
+    # and idle words after each burst, so the decoder keeps up and an overflow
+    # points at ingest. A train can still fill ingest to the high-water mark,
+    # so forced stops are legal.
     env = await bring_up(dut, name, rate=FULL_RATE, frame_words=1024, ready_prob=1.0, stall_prob=0.0,
                          allow_forced_stop=True)
     rng = np.random.default_rng(named_seed(name))
@@ -363,6 +365,9 @@ async def run_sweep(dut, name, groups, stride, limit):
                 await env.fw.set_profile(number, D64, max_err=8, puncture=p, shorten=s, window=4,
                                          code_slot=slot)
             await env.cycles(60)
+            # A check node whose smallest other magnitude is 1 sends a zero message
+            # after the offset, which can keep a punctured position at zero for
+            # good, so punctured bursts use LLR magnitudes from 3.
             for slot, code, p, s, words in batch:
                 while env.frames_ahead(env.epoch.line.plan_end // LANES + 600) > 5:
                     await env.cycles(50)
