@@ -11,6 +11,7 @@ from nh_model import channel, codes, fixed
 from nh_model.cut import cut, transmitted_positions
 
 from tb import regmap as rm
+from tb.agents import read_int
 from tb.env import Env
 from tb.line import D32, D64, FULL_RATE, LANES
 from tb.tlm import PROFILE_SETTLE, GrantTxn, Profile, StimulusError, Tlm
@@ -512,21 +513,24 @@ async def test_abort_in_payload(dut):
         if collision_word > long_burst.last_word:
             failures.append(f"case {number}: window at word {collision_word} opens after the payload")
             continue
+        # The specification gives no abort latency. We hold the packet for 25
+        # words (about 100 cycles) past the collision word, so the next record
+        # beat of the burst can only leave after the abort.
         held = await hold_packet_across(env, onu, collision_word, lead_words=40, hold_words=25)
         cases.append((number, onu, collision_word, held))
         await settle_grants(env)
         await env.drain()
 
     errors = env.check()
-    by_burst = {}
+    by_onu = {}
     for rec in env.epoch.records:
-        by_burst.setdefault(rec.onu, []).append(rec)
+        by_onu.setdefault(rec.onu, []).append(rec)
     for number, onu, collision_word, held in cases:
         if held is None:
             failures.append(f"case {number}: no packet of onu {onu} was on the output before the collision")
             continue
         collision_cycle = env.epoch.word_cycle[collision_word]
-        recs = by_burst.get(onu, [])
+        recs = by_onu.get(onu, [])
         done = finished.get((held.burst, held.index))
         env.log.info(f"case {number}: codeword {held.index} record at cycle {held.cycle}, collision word at "
                      f"cycle {collision_cycle}, last beat at cycle {done}; records "
@@ -566,7 +570,7 @@ class GrantReadyProbe:
         env = self.env
         if env.engine.in_reset or not env.grant_port.pending():
             return
-        if not int(env.dut.grant_tready.value):
+        if not read_int(env.dut.grant_tready):
             self.low_while_waiting.append(env.engine.cycle)
 
 
