@@ -37,7 +37,9 @@ def run_rules(contenders, budget, order, offsets):
     after the first floor boundary the requests come round in a fixed cyclic
     order. The tests keep the ingest level below both marks, so only the pool,
     the cap and the deficit round robin decide. A refused request stops its
-    codeword at that boundary.
+    codeword at that boundary. We credit the unused floor of a codeword that
+    converges early before any request, and a request refused for want of
+    pool leaves the deficits alone.
     """
     floor, cap = budget.floor, budget.cap
     pool = budget.pool

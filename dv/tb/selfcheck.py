@@ -9,6 +9,7 @@ from nh_model import codes
 
 from .line import D32, D64, LANES, Line, build_burst
 from .regmap import CAUSE_COLLISION, CAUSE_LATE, CAUSE_MISS, Record
+from .sched import Budget, Contender, run_rules
 from .scoreboard import Scoreboard
 from .tlm import EpochLog, GrantTxn, Profile, Tlm
 
@@ -194,6 +195,14 @@ def main():
     for mutate in (flip_payload, swap_order, wrong_onu, drop_one, extra_iter, wrong_cause,
                    other_burst_payload):
         expect(corrupted(mutate), f"scoreboard missed {mutate.__name__}")
+
+    # scheduler rules on cases worked by hand
+    ample = Budget(pool=16 * 100)
+    for onus, budget, want in (((1, 2), Budget(pool=16 * 11), (14, 13)),
+                               ((1, 1, 2), ample, (16, 10, 16)),
+                               ((1, 2, 3), ample, (16, 16, 8))):
+        got = run_rules([Contender(onu) for onu in onus], budget, range(len(onus)), [0] * len(onus))
+        expect(got.iters == want, f"scheduler rules for ONUs {onus}: {got.iters}, worked {want}")
 
     for text in failures:
         print("FAIL", text)
