@@ -265,10 +265,17 @@ async def contest(env, code, bursts, credit, quantum=1):
     if len(mine) != count:
         return [f"contest: {len(mine)} of {count} codewords decoded"]
 
+    # A codeword of Z = 16 loads in about four cycles and admissions come at
+    # most every second cycle, so codewords that arrive within 32 cycles
+    # reach the floor within one iteration of each other.
+    span = mine[-1].last_word_cycle - mine[0].last_word_cycle
+    if span > 32:
+        failures.append(f"stimulus: contest codewords arrived over {span} cycles")
+
     contenders = [Contender(d.onu, d.converges) for d in mine]
     pool = min(pool_max, start + credit * count)
     budget = Budget(floor=floor, cap=cap, quantum=quantum, pool=pool, pool_max=pool_max)
-    allowed = outcomes(contenders, budget, max_offset=1)
+    allowed = outcomes(contenders, budget, max_offset=0)
     got = tuple(d.record.iters for d in mine)
     text = ", ".join(f"onu {d.onu} {d.record.iters} (record at {d.record.cycle}, "
                      f"last word at {d.last_word_cycle})" for d in mine)
