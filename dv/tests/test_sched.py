@@ -236,6 +236,38 @@ async def test_sched_soft_mark(dut):
     await finish(env, failures)
 
 
+@cocotb.test()
+async def test_sched_high_mark(dut):
+    """SC_HIGH_MARK at 1 while a long burst arrives: codewords that do not converge stop below the floor."""
+    code = codes.r81(min(32, ZMAX))
+    env = await bring_up(dut, "test_sched_high_mark", code, rate=codeword_rate(code.n),
+                         allow_forced_stop=True)
+    await env.fw.set_scheduler(credit=AMPLE_CREDIT, pool_max=AMPLE_POOL, high_mark=1)
+    floor = env.epoch.floor
+    failures = []
+
+    # A filling slot keeps the ingest level at 1 from the first codeword to
+    # the last. A stop takes one iteration and a turnaround, so no slot lasts
+    # to the floor while the level stays at the mark.
+    channels = [NOISY, CLEAN, NOISY, RANDOM_LLRS, CLEAN, NOISY, CLEAN, NOISY] + [CLEAN] * 6
+    plan = env.burst(23, 0, code, burst_words(code, len(channels)), D64, window=4,
+                     codeword_ebn0=channels)
+    while env.mac.pending():
+        await env.cycles(20)
+    await env.drain()
+    last_word = env.epoch.word_cycle[plan.last_word]
+    inside = [d for d in decoded(env) if d.record.cycle < last_word - 100]
+    stuck = [d for d in inside if not d.converges or d.converges > floor]
+    if len(stuck) < 4:
+        failures.append(f"stimulus: {len(stuck)} codewords that do not converge finished inside the burst")
+    for d in stuck:
+        if d.record.iters >= floor:
+            failures.append(f"high mark 1: reached the floor while the burst arrived: {d.describe()}")
+    env.log.info("iterations inside the burst: "
+                 + ", ".join(f"{d.record.iters}{'' if d.converges else '*'}" for d in inside))
+    await finish(env, failures)
+
+
 async def contest(env, code, bursts, credit, quantum=1):
     """Two ONUs' codewords pass the floor together and share a limited pool.
 
