@@ -350,6 +350,11 @@ whose count ends below ``SC_FLOOR`` without converging was stopped by the
 high-water mark. Iteration counts of converged codewords are exact, and the
 payload of any codeword is the fixed-point result for its reported count.
 
+With ``SC_QUANTUM`` at 1, when the codewords of two ONUs reach the floor within
+one iteration of each other, the iterations past the floor granted to the two
+ONUs differ by at most one more than the larger number of those codewords that
+either ONU has.
+
 Output packets
 --------------
 

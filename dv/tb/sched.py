@@ -75,7 +75,7 @@ def run_rules(contenders, budget, order, offsets):
             else:
                 granted = False
                 if pool >= POOL_UNIT:
-                    deficit.setdefault(c.onu, 0)
+                    deficit.setdefault(c.onu, budget.quantum)
                     if deficit[c.onu] > 0:
                         granted = True
                     elif not any(d > 0 for u, d in deficit.items() if u != c.onu):

@@ -1,8 +1,9 @@
 // Deficit round robin over the ONUs that hold a decoder slot past the floor.
-// Each such ONU has an entry with its deficit in iterations. A request wins
-// when its ONU has deficit left, or when no other pending ONU has any, in
-// which case every pending ONU is refilled by the quantum first. An entry is
-// dropped as soon as its ONU has no pending slot, which resets its deficit.
+// Each such ONU has an entry with its deficit in iterations. An ONU without
+// an entry starts with a full quantum, so its first request wins. Otherwise a
+// request wins when its ONU has deficit left, or when no other pending ONU has
+// any, in which case every pending ONU is refilled by the quantum first. An
+// entry is dropped as soon as its ONU has no pending slot.
 module nh_sc_drr #(
     parameter ZMAX = 64
 ) (
@@ -54,10 +55,11 @@ module nh_sc_drr #(
     end
   endgenerate
 
-  wire own_credit = |(entry_hit & entry_credit);
+  // SC_QUANTUM is never 0, so a requester without an entry has credit
+  wire hit = |entry_hit;
+  wire own_credit = !hit || (|(entry_hit & entry_credit));
   wire other_credit = |(~entry_hit & entry_credit);
   wire new_round = !own_credit && !other_credit;
-  wire hit = |entry_hit;
 
   assign req_win = req_valid && (own_credit || !other_credit);
 
