@@ -293,11 +293,12 @@ that correction a second and third clean codeword would be stopped during the
 20 cycles in which the first stop has not yet lowered the level.
 
 The deficit round robin keeps, for each ONU with a slot past the floor, a
-deficit in iterations. An ONU that asks for the first time starts with
-``SC_QUANTUM``, so its first request wins even while others still hold some
-deficit. After that a request wins if its ONU's deficit is above 0, or if no
-other asking ONU has any deficit left, in which case all of them are first
-refilled by ``SC_QUANTUM``. A grant takes 1 from the deficit, and an ONU's
+deficit in iterations. A request wins if its ONU's deficit is above 0, or if
+no other asking ONU has any deficit left, in which case all of them are first
+refilled by ``SC_QUANTUM``. The first request of an ONU that has no deficit
+entry also starts a new round: it wins, takes ``SC_QUANTUM`` and every other
+asking ONU is refilled to ``SC_QUANTUM``, so a newcomer never stops a codeword
+of an ONU that was already asking. A grant takes 1 from the deficit, and an ONU's
 deficit is dropped once it has no slot past the floor. A refused request stops
 its codeword at that boundary. The soft and high marks use the
 ingest level of the previous cycle. A slot counts as loading for 20 cycles

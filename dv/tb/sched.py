@@ -75,7 +75,10 @@ def run_rules(contenders, budget, order, offsets):
             else:
                 granted = False
                 if pool >= POOL_UNIT:
-                    deficit.setdefault(c.onu, budget.quantum)
+                    if c.onu not in deficit:
+                        for u in deficit:
+                            deficit[u] = budget.quantum
+                        deficit[c.onu] = budget.quantum
                     if deficit[c.onu] > 0:
                         granted = True
                     elif not any(d > 0 for u, d in deficit.items() if u != c.onu):

@@ -199,7 +199,7 @@ def main():
     # scheduler rules on cases worked by hand
     ample = Budget(pool=16 * 100)
     for onus, budget, want in (((1, 2), Budget(pool=16 * 11), (14, 13)),
-                               ((1, 1, 2), ample, (16, 9, 16)),
+                               ((1, 1, 2), ample, (16, 10, 16)),
                                ((1, 2, 3), ample, (16, 16, 16))):
         got = run_rules([Contender(onu) for onu in onus], budget, range(len(onus)), [0] * len(onus))
         expect(got.iters == want, f"scheduler rules for ONUs {onus}: {got.iters}, worked {want}")

@@ -1,9 +1,10 @@
 // Deficit round robin over the ONUs that hold a decoder slot past the floor.
-// Each such ONU has an entry with its deficit in iterations. An ONU without
-// an entry starts with a full quantum, so its first request wins. Otherwise a
-// request wins when its ONU has deficit left, or when no other pending ONU has
-// any, in which case every pending ONU is refilled by the quantum first. An
-// entry is dropped as soon as its ONU has no pending slot.
+// Each such ONU has an entry with its deficit in iterations. A request wins
+// when its ONU has deficit left, or when no other pending ONU has any, in
+// which case every pending ONU is refilled by the quantum first. The first
+// request of an ONU without an entry also starts a new round, so it wins and
+// no ONU already in the round is left behind it. An entry is dropped as soon
+// as its ONU has no pending slot.
 module nh_sc_drr #(
     parameter ZMAX = 64
 ) (
@@ -55,13 +56,13 @@ module nh_sc_drr #(
     end
   endgenerate
 
-  // SC_QUANTUM is never 0, so a requester without an entry has credit
   wire hit = |entry_hit;
-  wire own_credit = !hit || (|(entry_hit & entry_credit));
+  wire own_credit = |(entry_hit & entry_credit);
   wire other_credit = |(~entry_hit & entry_credit);
   wire new_round = !own_credit && !other_credit;
+  wire refill = new_round || !hit;
 
-  assign req_win = req_valid && (own_credit || !other_credit);
+  assign req_win = req_valid && (own_credit || refill);
 
   // a new ONU takes the lowest entry without a pending slot
   reg free_found;
@@ -96,7 +97,7 @@ module nh_sc_drr #(
         for (k = 0; k < DEC_SLOTS; k = k + 1) begin
           if (entry_hit[k]) begin
             entry_deficit_q[k] <= (new_round ? rg_sc_quantum : entry_deficit_q[k]) - 1'b1;
-          end else if (entry_live[k] && new_round) begin
+          end else if (entry_live[k] && refill) begin
             entry_deficit_q[k] <= rg_sc_quantum;
           end
         end
