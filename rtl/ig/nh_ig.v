@@ -1,5 +1,5 @@
-// Ingest. The cut splits the aligned payload into codewords and hands each
-// one to one of two assembly engines, which write whole RAM words into the
+// Ingest. The cut splits the aligned payload into codewords and hands them in
+// turn to four assembly engines, which write whole RAM words into the
 // codeword's slot memory. Complete slots are offered to the scheduler in
 // allocation order, and the decoder loads admitted slots through the fill
 // path that restores punctured and shortened positions.
@@ -35,7 +35,7 @@ module nh_ig #(
 
   `include "nh_defs.vh"
 
-  localparam ENGINES = 2;
+  localparam ENGINES = 4;
   localparam STATE_W = 2;
   localparam POS_W = ZLOG_MAX + 2 + IWORD_W;
 
@@ -173,17 +173,32 @@ module nh_ig #(
   endgenerate
 
   // Overflows of the cut go out at once, because a line of one-word bursts
-  // can raise one every cycle. Engine reports wait for a quiet cycle.
-  assign ig_ovr_ack[0] = !cut_overflow_valid && ig_ovr_valid[0];
-  assign ig_ovr_ack[1] = !cut_overflow_valid && !ig_ovr_valid[0] && ig_ovr_valid[1];
+  // can raise one every cycle. Engine reports wait for a quiet cycle and are
+  // taken lowest engine first.
+  reg [ENGINES-1:0] ovr_ack;
+  reg [TAG_W-1:0] ovr_tag;
+  integer n;
+
+  always @* begin
+    ovr_ack = {ENGINES{1'b0}};
+    ovr_tag = cut_overflow_tag;
+    for (n = ENGINES - 1; n >= 0; n = n - 1) begin
+      if (ig_ovr_valid[n]) begin
+        ovr_ack = {ENGINES{1'b0}};
+        ovr_ack[n] = !cut_overflow_valid;
+        if (!cut_overflow_valid) ovr_tag = ig_ovr_tag[n*TAG_W+:TAG_W];
+      end
+    end
+  end
+
+  assign ig_ovr_ack = ovr_ack;
   assign ig_gs_overflow_valid = cut_overflow_valid || |ig_ovr_valid;
-  assign ig_gs_overflow_tag = cut_overflow_valid ? cut_overflow_tag :
-      ig_ovr_valid[0] ? ig_ovr_tag[0+:TAG_W] : ig_ovr_tag[TAG_W+:TAG_W];
+  assign ig_gs_overflow_tag = ovr_tag;
 
   // slot states
   wire [ING_SLOTS*STATE_W-1:0] ig_slot_state;
   wire [ING_SLOTS*CWD_W-1:0] ig_slot_cwd;
-  wire [1:0] ig_done_valid = ig_wr_valid & ig_wr_last;
+  wire [ENGINES-1:0] ig_done_valid = ig_wr_valid & ig_wr_last;
 
   nh_ig_slots #(
       .ZMAX(ZMAX)
@@ -196,8 +211,7 @@ module nh_ig #(
       .ig_alloc_cwd0      (ig_alloc_cwd0),
       .ig_alloc_cwd1      (ig_alloc_cwd1),
       .ig_done_valid      (ig_done_valid),
-      .ig_done_slot0      (ig_wr_slot[0+:ISLOT_W]),
-      .ig_done_slot1      (ig_wr_slot[ISLOT_W+:ISLOT_W]),
+      .ig_done_slot       (ig_wr_slot),
       .gs_tag_aborted     (gs_tag_aborted),
       .sc_ig_admit        (sc_ig_admit),
       .dc_ig_release_valid(dc_ig_release_valid),
@@ -220,19 +234,37 @@ module nh_ig #(
   wire [ING_SLOTS*ING_RAM_W-1:0] ram_wdata;
   wire [ING_SLOTS*ING_RAM_W-1:0] ram_rdata;
 
+  // A filling slot belongs to one engine and the decoder reads only admitted
+  // slots, so at most one request selects a slot memory and an AND-OR select
+  // is enough.
   genvar s;
   generate
     for (s = 0; s < ING_SLOTS; s = s + 1) begin : g_slot
-      wire write0 = ig_wr_valid[0] && ig_wr_slot[0+:ISLOT_W] == s;
-      wire write1 = ig_wr_valid[1] && ig_wr_slot[ISLOT_W+:ISLOT_W] == s;
-      wire read = dc_ig_rd_valid && dc_ig_rd_slot == s;
+      localparam [ISLOT_W-1:0] SLOT = s;
+      reg write;
+      reg [IWORD_W-1:0] write_addr;
+      reg [ING_RAM_W-1:0] write_data;
+      reg hit;
+      integer m;
 
-      assign ram_ce[s] = write0 || write1 || read;
-      assign ram_we[s] = write0 || write1;
-      assign ram_addr[s*IWORD_W+:IWORD_W] = write0 ? ig_wr_addr[0+:IWORD_W] :
-          write1 ? ig_wr_addr[IWORD_W+:IWORD_W] : dc_ig_rd_word;
-      assign ram_wdata[s*ING_RAM_W+:ING_RAM_W] = write0 ? ig_wr_data[0+:ING_RAM_W] :
-          ig_wr_data[ING_RAM_W+:ING_RAM_W];
+      always @* begin
+        write = 1'b0;
+        write_addr = {IWORD_W{1'b0}};
+        write_data = {ING_RAM_W{1'b0}};
+        for (m = 0; m < ENGINES; m = m + 1) begin
+          hit = ig_wr_valid[m] && ig_wr_slot[m*ISLOT_W+:ISLOT_W] == SLOT;
+          write = write || hit;
+          write_addr = write_addr | ({IWORD_W{hit}} & ig_wr_addr[m*IWORD_W+:IWORD_W]);
+          write_data = write_data | ({ING_RAM_W{hit}} & ig_wr_data[m*ING_RAM_W+:ING_RAM_W]);
+        end
+      end
+
+      wire read = dc_ig_rd_valid && dc_ig_rd_slot == SLOT;
+
+      assign ram_ce[s] = write || read;
+      assign ram_we[s] = write;
+      assign ram_addr[s*IWORD_W+:IWORD_W] = write ? write_addr : dc_ig_rd_word;
+      assign ram_wdata[s*ING_RAM_W+:ING_RAM_W] = write_data;
 
       nh_ram_sp #(
           .DEPTH(ING_DEPTH),

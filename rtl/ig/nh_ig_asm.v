@@ -3,6 +3,10 @@
 // onto RAM word offsets and merged into a short queue of RAM words. The
 // newest entry is the partial word being filled, the older ones are complete
 // and are written to the slot memory from the head, one per cycle.
+//
+// Five entries are enough because four engines take codewords in turn and
+// every full codeword carries at least 144 bits. An overrun still drops the
+// burst as an overflow rather than write a broken word.
 module nh_ig_asm #(
     parameter ZMAX = 64
 ) (
@@ -38,8 +42,11 @@ module nh_ig_asm #(
 
   localparam POS_LOG = ZLOG_MAX + 2;
   localparam LANE_BITS = LLR_W + 1;
-  localparam WQ_DEPTH = 4;
-  localparam WQ_PTR_W = 2;
+  localparam WQ_DEPTH = 5;
+  localparam WQ_PTR_W = 3;
+  localparam WQ_COUNT_W = WQ_PTR_W + 1;
+  localparam [WQ_COUNT_W-1:0] WQ_FULL = WQ_DEPTH;
+  localparam [WQ_COUNT_W-1:0] WQ_TWICE = 2 * WQ_DEPTH;
   localparam ITEMS = 4;
   localparam POS_W = POS_LOG + IWORD_W;
   localparam [POS_LOG:0] WORD_REACH = ING_POS[POS_LOG:0];
@@ -284,13 +291,27 @@ module nh_ig_asm #(
   reg [ING_RAM_W-1:0] wq_data_q[0:WQ_DEPTH-1];
   reg [WQ_PTR_W-1:0] wq_head_q;
   reg [WQ_PTR_W-1:0] wq_tail_q;
-  reg [WQ_PTR_W:0] wq_count_q;
+  reg [WQ_COUNT_W-1:0] wq_count_q;
   reg wq_part_q;
   reg [IWORD_W-1:0] wq_part_word_q;
 
+  // entry index modulo WQ_DEPTH of a sum below three times the depth
+  function [WQ_PTR_W-1:0] wq_index;
+    input [WQ_COUNT_W-1:0] sum;
+    begin
+      if (sum >= WQ_TWICE) wq_index = sum[WQ_PTR_W-1:0] - WQ_TWICE[WQ_PTR_W-1:0];
+      else if (sum >= WQ_FULL) wq_index = sum[WQ_PTR_W-1:0] - WQ_FULL[WQ_PTR_W-1:0];
+      else wq_index = sum[WQ_PTR_W-1:0];
+    end
+  endfunction
+
+  wire [WQ_COUNT_W-1:0] tail_ext = {1'b0, wq_tail_q};
+  wire [WQ_COUNT_W-1:0] head_ext = {1'b0, wq_head_q};
+  wire [WQ_PTR_W-1:0] tail_last = wq_index(tail_ext + WQ_FULL - 1'b1);
+
   wire [TAG_W-1:0] head_tag = wq_tag_q[wq_head_q];
   wire head_dead = gs_tag_aborted[head_tag];
-  wire head_busy = wq_count_q != {(WQ_PTR_W + 1) {1'b0}};
+  wire head_busy = wq_count_q != {WQ_COUNT_W{1'b0}};
   wire head_write = head_busy && wq_valid_q[wq_head_q] && wq_complete_q[wq_head_q] && !head_dead;
   wire head_pop = head_busy && (!wq_valid_q[wq_head_q] || wq_complete_q[wq_head_q] || head_dead);
 
@@ -327,12 +348,12 @@ module nh_ig_asm #(
   // queue entry of each item, the first one going into the partial word
   always @* begin
     for (r = 0; r < ITEMS; r = r + 1) begin
-      item_target[r] = wq_tail_q + item_rank[r][WQ_PTR_W-1:0] - merge_part;
+      item_target[r] = wq_index(tail_ext + {1'b0, item_rank[r]} + WQ_FULL - merge_part);
     end
     push_count = merge_go ? item_count - {2'd0, merge_part} : 3'd0;
   end
 
-  wire [WQ_PTR_W+1:0] wq_room = WQ_DEPTH - wq_count_q + head_pop;
+  wire [WQ_COUNT_W-1:0] wq_room = WQ_FULL - wq_count_q + {{(WQ_COUNT_W - 1) {1'b0}}, head_pop};
   wire [2:0] push_need = item_count - {2'd0, merge_part_ok};
 
   assign overrun = merge_ok && ({1'b0, push_need} > wq_room);
@@ -387,7 +408,7 @@ module nh_ig_asm #(
       wq_last_q <= {WQ_DEPTH{1'b0}};
       wq_head_q <= {WQ_PTR_W{1'b0}};
       wq_tail_q <= {WQ_PTR_W{1'b0}};
-      wq_count_q <= {(WQ_PTR_W + 1) {1'b0}};
+      wq_count_q <= {WQ_COUNT_W{1'b0}};
       wq_part_q <= 1'b0;
       wq_part_word_q <= {IWORD_W{1'b0}};
     end else begin
@@ -395,11 +416,11 @@ module nh_ig_asm #(
       wq_complete_q <= complete_next;
       wq_last_q <= last_next;
       wq_part_word_q <= part_word_next;
-      wq_head_q <= wq_head_q + {{(WQ_PTR_W - 1) {1'b0}}, head_pop};
-      wq_tail_q <= wq_tail_q + push_count[WQ_PTR_W-1:0];
-      wq_count_q <= wq_count_q - {{WQ_PTR_W{1'b0}}, head_pop} + push_count;
+      wq_head_q <= wq_index(head_ext + {{(WQ_COUNT_W - 1) {1'b0}}, head_pop});
+      wq_tail_q <= wq_index(tail_ext + {1'b0, push_count});
+      wq_count_q <= wq_count_q - {{(WQ_COUNT_W - 1) {1'b0}}, head_pop} + {1'b0, push_count};
       if (merge_go) wq_part_q <= !ig_final_s5;
-      else if (wq_part_q && gs_tag_aborted[wq_tag_q[wq_tail_q-1'b1]]) begin
+      else if (wq_part_q && gs_tag_aborted[wq_tag_q[tail_last]]) begin
         wq_part_q <= 1'b0;
       end
     end

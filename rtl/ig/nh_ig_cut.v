@@ -1,8 +1,9 @@
 // Codeword cut of the aligned payload. We count transmitted bits per codeword
 // from the burst context and split every word into at most two segments, the
 // codeword that continues from lane 0 and the one that starts after it. Each
-// segment takes a slot when it starts and is handed to one of the two
-// assembly engines as an information run and a parity run.
+// segment takes a slot when it starts and is handed as an information run
+// and a parity run to its codeword's assembly engine. New codewords take the
+// four engines in turn.
 module nh_ig_cut #(
     parameter ZMAX = 64
 ) (
@@ -42,7 +43,8 @@ module nh_ig_cut #(
   `include "nh_defs.vh"
 
   localparam POS_LOG = ZLOG_MAX + 2;
-  localparam ENGINES = 2;
+  localparam ENGINES = 4;
+  localparam ENGINE_W = 2;
   localparam POS_W = POS_LOG + IWORD_W;
   localparam [CW_W-1:0] WORD_LANES = LANES;
 
@@ -182,13 +184,13 @@ module nh_ig_cut #(
   reg cw_open_q;
   reg [IDX_W-1:0] cw_idx_q;
   reg [ISLOT_W-1:0] cw_slot_q;
-  reg cw_engine_q;
+  reg [ENGINE_W-1:0] cw_engine_q;
   reg cw_gap_q;
   reg [CW_W-1:0] cw_rem_q;
   reg [CW_W-1:0] cw_info_rem_q;
   reg [CW_W-1:0] cw_info_pos_q;
   reg [CW_W-1:0] cw_par_pos_q;
-  reg engine_next_q;
+  reg [ENGINE_W-1:0] engine_next_q;
 
   wire word_go = ig_valid_s2 && !gs_tag_aborted[ig_tag_s2] && (ig_first_s2 || burst_active_q);
   wire [IDX_W-1:0] count_less_one = ig_count_s2 - 1'b1;
@@ -223,8 +225,9 @@ module nh_ig_cut #(
   wire [CW_W-1:0] seg1_par_len = seg1_len - seg1_info_len;
   wire [LANE_W-1:0] seg1_par_lane = seg1_lane + seg1_info_len[LANE_W-1:0];
 
-  // A third codeword in one word needs a third engine, so the burst is
-  // dropped as an overflow.
+  // The cut takes at most two codewords from one word, so a third drops the
+  // burst as an overflow. Acceptance keeps every full codeword at 144 bits or
+  // more, so only a burst outside that check gets here.
   wire seg1_third = seg1_ends && !seg1_last && (seg1_rem < seg1_avail);
 
   // slot choice, lowest free slots first
@@ -257,8 +260,8 @@ module nh_ig_cut #(
   wire seg1_take = seg1_need && !seg0_overflow && !seg1_overflow;
   wire [ISLOT_W-1:0] seg0_slot = seg0_open ? cw_slot_q : free_first;
   wire [ISLOT_W-1:0] seg1_slot = seg0_need ? free_second : free_first;
-  wire seg0_engine = seg0_open ? cw_engine_q : engine_next_q;
-  wire seg1_engine = !seg0_engine;
+  wire [ENGINE_W-1:0] seg0_engine = seg0_open ? cw_engine_q : engine_next_q;
+  wire [ENGINE_W-1:0] seg1_engine = seg0_engine + 1'b1;
   wire seg0_go = word_go && !seg0_overflow;
 
   // descriptors of new codewords
@@ -295,13 +298,13 @@ module nh_ig_cut #(
       cw_open_q <= 1'b0;
       cw_idx_q <= {IDX_W{1'b0}};
       cw_slot_q <= {ISLOT_W{1'b0}};
-      cw_engine_q <= 1'b0;
+      cw_engine_q <= {ENGINE_W{1'b0}};
       cw_gap_q <= 1'b0;
       cw_rem_q <= {CW_W{1'b0}};
       cw_info_rem_q <= {CW_W{1'b0}};
       cw_info_pos_q <= {CW_W{1'b0}};
       cw_par_pos_q <= {CW_W{1'b0}};
-      engine_next_q <= 1'b0;
+      engine_next_q <= {ENGINE_W{1'b0}};
       ig_gs_overflow_valid <= 1'b0;
       ig_gs_overflow_tag <= {TAG_W{1'b0}};
     end else begin
@@ -316,8 +319,8 @@ module nh_ig_cut #(
       if (word_go) begin
         burst_tag_q <= ig_tag_s2;
         burst_active_q <= 1'b1;
-        if (seg1_take) engine_next_q <= !seg1_engine;
-        else if (seg0_take) engine_next_q <= !seg0_engine;
+        if (seg1_take) engine_next_q <= seg1_engine + 1'b1;
+        else if (seg0_take) engine_next_q <= seg0_engine + 1'b1;
 
         if (seg0_overflow) begin
           burst_active_q <= 1'b0;
@@ -395,7 +398,7 @@ module nh_ig_cut #(
     cmd_gap = {ENGINES{1'b0}};
     cmd_cw_done = {ENGINES{1'b0}};
     for (i = 0; i < ENGINES; i = i + 1) begin
-      if (seg0_go && seg0_engine == i[0]) begin
+      if (seg0_go && seg0_engine == i[ENGINE_W-1:0]) begin
         cmd_valid[i] = 1'b1;
         cmd_fresh[i] = !seg0_open;
         cmd_slot[i*ISLOT_W+:ISLOT_W] = seg0_slot;
@@ -408,7 +411,7 @@ module nh_ig_cut #(
         cmd_gap[i] = seg0_gap;
         cmd_cw_done[i] = seg0_ends;
       end
-      if (seg1_take && seg1_engine == i[0]) begin
+      if (seg1_take && seg1_engine == i[ENGINE_W-1:0]) begin
         cmd_valid[i] = 1'b1;
         cmd_fresh[i] = 1'b1;
         cmd_slot[i*ISLOT_W+:ISLOT_W] = seg1_slot;

@@ -14,8 +14,7 @@ module nh_ig_slots #(
     ig_alloc_cwd0,
     ig_alloc_cwd1,
     ig_done_valid,
-    ig_done_slot0,
-    ig_done_slot1,
+    ig_done_slot,
     gs_tag_aborted,
     sc_ig_admit,
     dc_ig_release_valid,
@@ -34,6 +33,7 @@ module nh_ig_slots #(
   `include "nh_defs.vh"
 
   localparam STATE_W = 2;
+  localparam ENGINES = 4;
   localparam [STATE_W-1:0] SLOT_FREE = 2'd0;
   localparam [STATE_W-1:0] SLOT_FILL = 2'd1;
   localparam [STATE_W-1:0] SLOT_WAIT = 2'd2;
@@ -46,9 +46,8 @@ module nh_ig_slots #(
   input wire [ISLOT_W-1:0] ig_alloc_slot1;
   input wire [CWD_W-1:0] ig_alloc_cwd0;
   input wire [CWD_W-1:0] ig_alloc_cwd1;
-  input wire [1:0] ig_done_valid;
-  input wire [ISLOT_W-1:0] ig_done_slot0;
-  input wire [ISLOT_W-1:0] ig_done_slot1;
+  input wire [ENGINES-1:0] ig_done_valid;
+  input wire [ENGINES*ISLOT_W-1:0] ig_done_slot;
   input wire [BT_DEPTH-1:0] gs_tag_aborted;
   input wire sc_ig_admit;
   input wire dc_ig_release_valid;
@@ -65,6 +64,7 @@ module nh_ig_slots #(
 
   integer i;
   integer j;
+  integer e;
   genvar k;
 
   reg [STATE_W-1:0] state_q[0:ING_SLOTS-1];
@@ -117,8 +117,10 @@ module nh_ig_slots #(
     for (i = 0; i < ING_SLOTS; i = i + 1) begin
       take[i] = (ig_alloc_valid[0] && ig_alloc_slot0 == i[ISLOT_W-1:0]) ||
           (ig_alloc_valid[1] && ig_alloc_slot1 == i[ISLOT_W-1:0]);
-      done[i] = (ig_done_valid[0] && ig_done_slot0 == i[ISLOT_W-1:0]) ||
-          (ig_done_valid[1] && ig_done_slot1 == i[ISLOT_W-1:0]);
+      done[i] = 1'b0;
+      for (e = 0; e < ENGINES; e = e + 1) begin
+        if (ig_done_valid[e] && ig_done_slot[e*ISLOT_W+:ISLOT_W] == i[ISLOT_W-1:0]) done[i] = 1'b1;
+      end
       admit[i] = sc_ig_admit && head_onehot[i];
       freed[i] = dc_ig_release_valid && dc_ig_release_slot == i[ISLOT_W-1:0];
       busy[i] = state_q[i] != SLOT_FREE;

@@ -1,17 +1,18 @@
 // Assertions of ingest, bound into every nh_ig and nh_ig_asm
 module nh_ig_sva #(
-    parameter ZMAX = 64
+    parameter ZMAX = 64,
+    parameter ENGINES = 4
 ) (
     input wire clk,
     input wire rst_n,
     input wire [1:0] ig_alloc_valid,
     input wire [2:0] ig_alloc_slot0,
     input wire [2:0] ig_alloc_slot1,
-    input wire [1:0] ig_wr_valid,
-    input wire [5:0] ig_wr_slot,
-    input wire [1:0] ig_wq_overrun,
-    input wire [1:0] ig_ovr_valid,
-    input wire [1:0] ig_ovr_ack,
+    input wire [ENGINES-1:0] ig_wr_valid,
+    input wire [ENGINES*3-1:0] ig_wr_slot,
+    input wire [ENGINES-1:0] ig_wq_overrun,
+    input wire [ENGINES-1:0] ig_ovr_valid,
+    input wire [ENGINES-1:0] ig_ovr_ack,
     input wire dc_ig_rd_valid,
     input wire [2:0] dc_ig_rd_slot,
     input wire dc_ig_release_valid,
@@ -37,21 +38,23 @@ module nh_ig_sva #(
   endfunction
 
   // accesses per slot memory
-  function automatic [1:0] accesses(input [2:0] slot);
-    accesses = 2'(ig_wr_valid[0] && ig_wr_slot[2:0] == slot) +
-        2'(ig_wr_valid[1] && ig_wr_slot[5:3] == slot) + 2'(dc_ig_rd_valid && dc_ig_rd_slot == slot);
+  function automatic [3:0] accesses(input [2:0] slot);
+    accesses = 4'(dc_ig_rd_valid && dc_ig_rd_slot == slot);
+    for (int e = 0; e < ENGINES; e++) begin
+      accesses = accesses + 4'(ig_wr_valid[e] && ig_wr_slot[e*3+:3] == slot);
+    end
   endfunction
 
   genvar k;
   generate
     for (k = 0; k < ING_SLOTS; k = k + 1) begin : g_slot
       one_access :
-      assert property (@(posedge clk) disable iff (!rst_n) accesses(3'(k)) <= 2'd1);
+      assert property (@(posedge clk) disable iff (!rst_n) accesses(3'(k)) <= 4'd1);
     end
   endgenerate
 
   generate
-    for (k = 0; k < 2; k = k + 1) begin : g_engine
+    for (k = 0; k < ENGINES; k = k + 1) begin : g_engine
       write_filling :
       assert property (@(posedge clk) disable iff (!rst_n) ig_wr_valid[k] |-> state_of(
           ig_wr_slot[k*3+:3]
@@ -60,6 +63,10 @@ module nh_ig_sva #(
       queue_report :
       assert property (@(posedge clk) disable iff (!rst_n)
           ig_wq_overrun[k] |-> !ig_ovr_valid[k] || ig_ovr_ack[k]);
+
+      // The write queue is sized so that it never overruns while a slot is free.
+      queue_room :
+      assert property (@(posedge clk) disable iff (!rst_n) ig_wq_overrun[k] |-> &ig_slot_busy);
     end
   endgenerate
 
@@ -148,7 +155,7 @@ module nh_ig_asm_sva #(
     input wire [3:0] info_word,
     input wire [3:0] par_word,
     input wire [3:0] part_word,
-    input wire [2:0] count
+    input wire [3:0] count
 );
 
   `include "nh_defs.vh"
@@ -169,12 +176,13 @@ module nh_ig_asm_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) merge_part |-> first_word == part_word);
 
   queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) count <= 4'd5);
 
 endmodule
 
 bind nh_ig nh_ig_sva #(
-    .ZMAX(ZMAX)
+    .ZMAX   (ZMAX),
+    .ENGINES(ENGINES)
 ) u_nh_ig_sva (
     .clk                (clk),
     .rst_n              (rst_n),
