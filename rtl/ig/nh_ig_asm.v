@@ -353,6 +353,8 @@ module nh_ig_asm #(
     push_count = merge_go ? item_count - {2'd0, merge_part} : 3'd0;
   end
 
+  wire [WQ_PTR_W-1:0] head_next = wq_index(head_ext + {{(WQ_COUNT_W - 1) {1'b0}}, head_pop});
+  wire [WQ_PTR_W-1:0] tail_next = wq_index(tail_ext + {1'b0, push_count});
   wire [WQ_COUNT_W-1:0] wq_room = WQ_FULL - wq_count_q + {{(WQ_COUNT_W - 1) {1'b0}}, head_pop};
   wire [2:0] push_need = item_count - {2'd0, merge_part_ok};
 
@@ -416,8 +418,8 @@ module nh_ig_asm #(
       wq_complete_q <= complete_next;
       wq_last_q <= last_next;
       wq_part_word_q <= part_word_next;
-      wq_head_q <= wq_index(head_ext + {{(WQ_COUNT_W - 1) {1'b0}}, head_pop});
-      wq_tail_q <= wq_index(tail_ext + {1'b0, push_count});
+      wq_head_q <= head_next;
+      wq_tail_q <= tail_next;
       wq_count_q <= wq_count_q - {{(WQ_COUNT_W - 1) {1'b0}}, head_pop} + {1'b0, push_count};
       if (merge_go) wq_part_q <= !ig_final_s5;
       else if (wq_part_q && gs_tag_aborted[wq_tag_q[tail_last]]) begin
