@@ -36,8 +36,9 @@ Units
    * - ``ig``
      - Ingest
      - ``nh_ig``
-     - Codeword cut, assembly registers, eight slot memories, free list, load
-       path with puncturing and shortening, overflow detection
+     - Codeword cut, four assembly engines with write queues, eight slot
+       memories, free list, load path with puncturing and shortening,
+       overflow detection
    * - ``dc``
      - Decoder array
      - ``nh_dc``
@@ -236,6 +237,84 @@ for it. ``ct_rg_refused`` pulses for each refused command.
 The code table counts uses per slot from ``gs_ct_acquire_*`` (acceptance) and
 ``gs_ct_release_*`` (last record). An open in the same cycle as an acquire of
 the slot is refused.
+
+Ingest write path
+-----------------
+
+The cut splits every aligned input word into at most two segments, the end of
+one codeword and the start of the next, and describes each segment as an
+information run and a parity run in codeword positions. New codewords go to
+four assembly engines in turn, so an engine always works on one codeword at a
+time. The engine rotates its runs onto RAM word offsets and merges them into a
+write queue of five RAM words. The newest entry is the word being filled, and
+the older ones are complete and are written to the codeword's slot memory
+from the head, one per cycle. A filling slot belongs to exactly one engine, so
+the four engines can write four slot memories in the same cycle.
+
+A run holds at most 144 positions and a RAM word holds ``4 * ZMAX`` (at least
+256), so a run touches at most two RAM words. One input word can therefore
+complete up to four RAM words of one codeword, which happens when the
+shortening gap falls inside the word. For example, at ``ZMAX=64`` the code with
+``Z = 16``, ``N_b = 49`` and ``M_b = 4`` has ``K = 720`` and ``N = 784``. With
+``p = 200`` and ``s = 440`` a codeword carries exactly 144 bits, positions 200
+to 279 and 720 to 783, and the input word that carries it completes RAM words
+0, 1, 2 and 3.
+
+The engine count follows from the sustained rate, not from the single word.
+Back to back, the codewords of that example need four RAM writes per input
+word. Two engines write only two words per cycle, so each of their queues
+grows by one word per cycle whatever its depth, and the burst overflows with
+free slots after a few codewords. With four engines in turn, an engine gets its
+next codeword at least three input words after its previous one ended, because
+every full codeword carries at least 144 bits (acceptance rejects shorter ones)
+and a burst starts on a new word. After a burst's last codeword or an abort the
+distance is four words. By then at most one complete word of the previous
+codeword is still queued after that cycle's write, and the first segment of the
+new codeword adds at most four entries.
+
+All five entries are used in this case at ``ZMAX=64``. A burst with the code
+above, ``p = 142``, ``s = 459`` and three payload words carries two full
+codewords of 183 bits and a last one of 66 bits. Codeword 1 ends on lane 77 of
+the third word and leaves four complete RAM words on its engine. Three
+one-word bursts with ``p = 255`` and ``s = 100`` follow back to back, and the
+third, whose single codeword completes four RAM words at once, reaches the same
+engine three words later. Two engines would need nine entries here.
+
+.. list-table:: Write queue bounds over every legal geometry
+   :header-rows: 1
+
+   * - Quantity
+     - ``ZMAX=64``
+     - ``ZMAX=256``
+   * - RAM words completed by one input word, one codeword
+     - 4
+     - 3
+   * - RAM writes needed per input word, sustained
+     - 4
+     - 2.2
+   * - Complete words of the previous codeword left when an engine's next
+       codeword starts, after that cycle's write
+     - 1
+     - 1
+   * - Write queue entries after a cycle
+     - 5
+     - 5
+
+The geometries are every ``Z`` from 16 to ``ZMAX``, ``N_b`` up to 64, ``M_b``
+from 4 to 12, every puncturing and shortening that acceptance allows, every
+lane offset and the shortened last codeword. We enumerated them exhaustively,
+grouped by the offsets that decide where RAM words end. At ``ZMAX=256``
+information runs longer than 1,745 positions were left out, because the queue
+settles to at most one complete word well inside such a run, so its end
+behaves like that of a shorter run with the same offsets. Every bound is
+reached at ``ZMAX=64``. At ``ZMAX=256`` a short codeword spans fewer RAM words
+(``N`` is at most ``64 * Z``), so the first two rows come from that limit and
+the last two are upper bounds from the enumeration. Idle line cycles only give
+the queues more time to drain.
+
+The overrun check stays in the engine as a guard, so a queue that would
+overrun drops its burst with cause overflow instead of writing a broken word.
+The ingest checker asserts that this never happens while a slot is free.
 
 Decoder pipeline
 ----------------
