@@ -288,7 +288,9 @@ module nh_ig_asm #(
   reg [ISLOT_W-1:0] wq_slot_q[0:WQ_DEPTH-1];
   reg [TAG_W-1:0] wq_tag_q[0:WQ_DEPTH-1];
   reg [IWORD_W-1:0] wq_addr_q[0:WQ_DEPTH-1];
-  reg [ING_RAM_W-1:0] wq_data_q[0:WQ_DEPTH-1];
+  // The words are one flat vector so that synthesis keeps them in flops. As an
+  // array of five words it would be inferred as a memory over the flow's limit.
+  reg [WQ_DEPTH*ING_RAM_W-1:0] wq_data_q;
   reg [WQ_PTR_W-1:0] wq_head_q;
   reg [WQ_PTR_W-1:0] wq_tail_q;
   reg [WQ_COUNT_W-1:0] wq_count_q;
@@ -436,8 +438,9 @@ module nh_ig_asm #(
         wq_tag_q[item_target[r]]  <= ig_tag_s5;
         wq_addr_q[item_target[r]] <= item_word[r];
         if (merge_part && item_rank[r] == 3'd0)
-          wq_data_q[item_target[r]] <= wq_data_q[item_target[r]] | item_data[r];
-        else wq_data_q[item_target[r]] <= item_data[r];
+          wq_data_q[item_target[r]*ING_RAM_W+:ING_RAM_W] <=
+              wq_data_q[item_target[r]*ING_RAM_W+:ING_RAM_W] | item_data[r];
+        else wq_data_q[item_target[r]*ING_RAM_W+:ING_RAM_W] <= item_data[r];
       end
     end
   end
@@ -445,7 +448,7 @@ module nh_ig_asm #(
   assign ig_wr_valid = head_write;
   assign ig_wr_slot = wq_slot_q[wq_head_q];
   assign ig_wr_addr = wq_addr_q[wq_head_q];
-  assign ig_wr_data = wq_data_q[wq_head_q];
+  assign ig_wr_data = wq_data_q[wq_head_q*ING_RAM_W+:ING_RAM_W];
   assign ig_wr_last = wq_last_q[wq_head_q];
   assign ig_wq_overrun = overrun;
 
