@@ -437,18 +437,33 @@ module nh_ig_asm #(
         wq_slot_q[item_target[r]] <= ig_slot_s5;
         wq_tag_q[item_target[r]]  <= ig_tag_s5;
         wq_addr_q[item_target[r]] <= item_word[r];
-        if (merge_part && item_rank[r] == 3'd0)
-          wq_data_q[item_target[r]*ING_RAM_W+:ING_RAM_W] <=
-              wq_data_q[item_target[r]*ING_RAM_W+:ING_RAM_W] | item_data[r];
-        else wq_data_q[item_target[r]*ING_RAM_W+:ING_RAM_W] <= item_data[r];
       end
+    end
+    for (n = 0; n < WQ_DEPTH; n = n + 1) begin
+      for (r = 0; r < ITEMS; r = r + 1) begin
+        if (merge_go && ig_present_s5[r] && item_target[r] == n[WQ_PTR_W-1:0]) begin
+          if (merge_part && item_rank[r] == 3'd0)
+            wq_data_q[n*ING_RAM_W+:ING_RAM_W] <= wq_data_q[n*ING_RAM_W+:ING_RAM_W] | item_data[r];
+          else wq_data_q[n*ING_RAM_W+:ING_RAM_W] <= item_data[r];
+        end
+      end
+    end
+  end
+
+  // head word
+  reg [ING_RAM_W-1:0] head_data;
+
+  always @* begin
+    head_data = {ING_RAM_W{1'b0}};
+    for (n = 0; n < WQ_DEPTH; n = n + 1) begin
+      if (wq_head_q == n[WQ_PTR_W-1:0]) head_data = wq_data_q[n*ING_RAM_W+:ING_RAM_W];
     end
   end
 
   assign ig_wr_valid = head_write;
   assign ig_wr_slot = wq_slot_q[wq_head_q];
   assign ig_wr_addr = wq_addr_q[wq_head_q];
-  assign ig_wr_data = wq_data_q[wq_head_q*ING_RAM_W+:ING_RAM_W];
+  assign ig_wr_data = head_data;
   assign ig_wr_last = wq_last_q[wq_head_q];
   assign ig_wq_overrun = overrun;
 
