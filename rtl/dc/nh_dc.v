@@ -56,6 +56,7 @@ module nh_dc #(
   localparam MOVE_W = COL_W * NB_MAX;
   localparam ENTRY_W = MSG_W + TAG_W;
   localparam CELLS = NB_MAX * ZMAX;
+  localparam SETTLE_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -168,11 +169,11 @@ module nh_dc #(
   wire [ITER_W-1:0] ul_push_iters;
   wire ul_push_failed;
   wire ul_push_aborted;
-  wire ul_pop_valid;
-  wire [DSLOT_W-1:0] ul_pop_slot;
+  wire [SETTLE_W-1:0] ul_push_settle;
+  wire [DEC_SLOTS-1:0] ul_queued;
   wire [DSLOT_W-1:0] ul_slot;
   wire ul_reading;
-  wire [IWORD_W-1:0] ul_word;
+  wire [IWORD_W:0] ul_word;
   wire [ZLOG_W-1:0] ul_zlog;
   wire [CELLS-1:0] ul_hard;
   wire [CELLS-1:0] ul_chan;
@@ -206,6 +207,8 @@ module nh_dc #(
       .ld_done_valid   (ld_done_valid),
       .ld_done_slot    (ld_done_slot),
       .ld_done_aborted (ld_done_aborted),
+      .ld_we           (ld_we),
+      .ld_slot         (ld_slot),
       .ul_push_valid   (ul_push_valid),
       .ul_push_slot    (ul_push_slot),
       .ul_push_desc    (ul_push_desc),
@@ -218,8 +221,10 @@ module nh_dc #(
       .ul_push_iters   (ul_push_iters),
       .ul_push_failed  (ul_push_failed),
       .ul_push_aborted (ul_push_aborted),
-      .ul_pop_valid    (ul_pop_valid),
-      .ul_pop_slot     (ul_pop_slot),
+      .ul_push_settle  (ul_push_settle),
+      .ul_queued       (ul_queued),
+      .ul_reading      (ul_reading),
+      .ul_slot         (ul_slot),
       .p2_read         (p2_read),
       .p2_slot         (p2_slot),
       .p2_row          (p2_row),
@@ -393,6 +398,7 @@ module nh_dc #(
       .sc_dc_load_n       (sc_dc_load_cwd[CWD_N_LSB+:CW_W]),
       .ct_slot_zlog       (ct_slot_zlog),
       .gs_tag_aborted     (gs_tag_aborted),
+      .ul_queued          (ul_queued),
       .ul_reading         (ul_reading),
       .ul_slot            (ul_slot),
       .ul_word            (ul_word),
@@ -429,9 +435,9 @@ module nh_dc #(
       .ul_push_iters       (ul_push_iters),
       .ul_push_failed      (ul_push_failed),
       .ul_push_aborted     (ul_push_aborted),
-      .ul_pop_valid        (ul_pop_valid),
-      .ul_pop_slot         (ul_pop_slot),
+      .ul_push_settle      (ul_push_settle),
       .gs_tag_aborted      (gs_tag_aborted),
+      .ul_queued           (ul_queued),
       .ul_slot             (ul_slot),
       .ul_reading          (ul_reading),
       .ul_word             (ul_word),

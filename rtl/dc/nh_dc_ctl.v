@@ -1,9 +1,11 @@
 // Decoder slot control: the life of the four decoder slots and the control of
 // the row pipeline. Slot k owns the cycles in which the turn counter equals k.
 // A row is planned four cycles ahead of its stage 1, fetches its code table row
-// and old message in the pre-stages and issues unless its slot has stopped or
-// been aborted. The end of each iteration is reported to the scheduler, and a
-// stopped slot issues one rotate-back row before it is handed to unload.
+// and old message in the pre-stages and issues unless its slot has stopped, been
+// aborted or still lacks a column of the row. A stopped codeword goes to unload
+// at once and issues one rotate-back row, and the slot is offered to the
+// scheduler in the same cycle, so the next load follows unload column by column
+// and the first rows of the next codeword start while its last columns load.
 module nh_dc_ctl #(
     parameter ZMAX = 64
 ) (
@@ -32,6 +34,8 @@ module nh_dc_ctl #(
     ld_done_valid,
     ld_done_slot,
     ld_done_aborted,
+    ld_we,
+    ld_slot,
     ul_push_valid,
     ul_push_slot,
     ul_push_desc,
@@ -44,8 +48,10 @@ module nh_dc_ctl #(
     ul_push_iters,
     ul_push_failed,
     ul_push_aborted,
-    ul_pop_valid,
-    ul_pop_slot,
+    ul_push_settle,
+    ul_queued,
+    ul_reading,
+    ul_slot,
     p2_read,
     p2_slot,
     p2_row,
@@ -73,14 +79,19 @@ module nh_dc_ctl #(
 
   `include "nh_defs.vh"
 
-  localparam ST_W = 3;
-  localparam [ST_W-1:0] ST_IDLE = 3'd0;
-  localparam [ST_W-1:0] ST_LOAD = 3'd1;
-  localparam [ST_W-1:0] ST_RUN = 3'd2;
-  localparam [ST_W-1:0] ST_DRAIN = 3'd3;
-  localparam [ST_W-1:0] ST_UNLQ = 3'd4;
+  localparam ST_W = 2;
+  localparam [ST_W-1:0] ST_IDLE = 2'd0;
+  localparam [ST_W-1:0] ST_LOAD = 2'd1;
+  localparam [ST_W-1:0] ST_RUN = 2'd2;
 
   localparam MOVE_W = COL_W * NB_MAX;
+  localparam SETTLE_W = 3;
+
+  // The rotate-back row issues in the cycle after the stop decision and writes
+  // back four cycles later, so unload may read from the fifth cycle after the
+  // push. This holds because the decision always follows the boundary by one
+  // cycle.
+  localparam [SETTLE_W-1:0] SETTLE = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -116,6 +127,8 @@ module nh_dc_ctl #(
   input wire ld_done_valid;
   input wire [DSLOT_W-1:0] ld_done_slot;
   input wire ld_done_aborted;
+  input wire [NB_MAX-1:0] ld_we;
+  input wire [DSLOT_W-1:0] ld_slot;
   output wire ul_push_valid;
   output wire [DSLOT_W-1:0] ul_push_slot;
   output wire [DESC_W-1:0] ul_push_desc;
@@ -128,8 +141,10 @@ module nh_dc_ctl #(
   output wire [ITER_W-1:0] ul_push_iters;
   output wire ul_push_failed;
   output wire ul_push_aborted;
-  input wire ul_pop_valid;
-  input wire [DSLOT_W-1:0] ul_pop_slot;
+  output wire [SETTLE_W-1:0] ul_push_settle;
+  input wire [DEC_SLOTS-1:0] ul_queued;
+  input wire ul_reading;
+  input wire [DSLOT_W-1:0] ul_slot;
 
   // row pipeline
   output wire p2_read;
@@ -186,6 +201,9 @@ module nh_dc_ctl #(
   reg [ROW_W-1:0] row_q[0:DEC_SLOTS-1];
   reg [ITER_W-1:0] iter_q[0:DEC_SLOTS-1];
   reg [ITER_W-1:0] last_iters_q[0:DEC_SLOTS-1];
+  reg [DEC_SLOTS-1:0] back_q;
+  reg [DEC_SLOTS-1:0] filled_q;
+  reg [NB_MAX-1:0] loaded_q[0:DEC_SLOTS-1];
 
   // slot context, valid while the slot is not idle
   reg [CWD_W-1:0] cwd_q[0:DEC_SLOTS-1];
@@ -204,12 +222,29 @@ module nh_dc_ctl #(
     end
   end
 
+  // stop decision
+  // A stopped codeword is pushed to unload in the decision cycle, while its
+  // context is still in place, and the slot is free from that cycle on. A load
+  // lands in the next cycle at the earliest, together with the rotate-back row,
+  // which takes nothing from the slot's context after its pre-stage.
+  wire dec_stop = sc_dc_dec_valid && sc_dc_dec_stop;
+  wire [DSLOT_W-1:0] dec_slot = sc_dc_dec_dslot;
+  wire stop_push = dec_stop && (st_q[dec_slot] == ST_RUN) && !abt_q[dec_slot];
+
   for (c = 0; c < DEC_SLOTS; c = c + 1) begin : g_free
-    assign dc_sc_slot_free[c] = (st_q[c] == ST_IDLE);
+    assign dc_sc_slot_free[c] = (st_q[c] == ST_IDLE) || (stop_push && (dec_slot == c));
+  end
+
+  // slots whose previous codeword unload has still to read
+  wire [DEC_SLOTS-1:0] ul_pending;
+
+  for (c = 0; c < DEC_SLOTS; c = c + 1) begin : g_pending
+    assign ul_pending[c] = ul_queued[c] || (ul_reading && (ul_slot == c));
   end
 
   // plan four cycles ahead of stage 1
-  wire plan_go = (st_q[plan_slot] == ST_RUN) && !stop_q[plan_slot] && !abt_q[plan_slot];
+  wire plan_live = (st_q[plan_slot] == ST_RUN) || (st_q[plan_slot] == ST_LOAD);
+  wire plan_go = plan_live && !stop_q[plan_slot] && !abt_q[plan_slot];
   wire plan_last = (row_q[plan_slot] == mb_q[plan_slot] - 1'b1);
 
   reg p2_valid_q;
@@ -265,6 +300,38 @@ module nh_dc_ctl #(
   assign p2_read = p2_valid_q && !p2_first_q;
   assign p2_row  = p2_row_q;
 
+  // A row of a slot that is still loading may issue once every column it
+  // enables is written, counting the write of this cycle. The last row of an
+  // iteration waits for the whole load, so no boundary and no rotate-back row
+  // can meet a load write.
+  wire [NB_MAX-1:0] fresh_p2 = (ld_slot == p2_slot) ? ld_we : {NB_MAX{1'b0}};
+  wire [NB_MAX-1:0] missing_p2 = ct_dc_row_en & ~(loaded_q[p2_slot] | fresh_p2);
+  wire ready_p2 = (st_q[p2_slot] == ST_RUN) ||
+                  ((st_q[p2_slot] == ST_LOAD) && !p2_last_q && !(|missing_p2));
+  reg ready_p1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_p1_q <= 1'b0;
+    else ready_p1_q <= ready_p2;
+  end
+
+  // columns written by the load of each slot's codeword
+  integer m;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (m = 0; m < DEC_SLOTS; m = m + 1) loaded_q[m] <= {NB_MAX{1'b0}};
+    end else begin
+      for (m = 0; m < DEC_SLOTS; m = m + 1) begin
+        if (sc_dc_load_valid && (sc_dc_load_dslot == m[DSLOT_W-1:0])) begin
+          loaded_q[m] <= {NB_MAX{1'b0}};
+        end else if (ld_slot == m[DSLOT_W-1:0]) begin
+          loaded_q[m] <= loaded_q[m] | ld_we;
+        end
+      end
+    end
+  end
+
   // Count the disabled columns below each column as soon as the row arrives.
   // The count gives every enabled column's distance to its packed position.
   for (l = 0; l <= COL_W; l = l + 1) begin : g_scan
@@ -300,12 +367,18 @@ module nh_dc_ctl #(
 
   // pre-stage p1: issue or rotate back
   // A stopped slot issues one row with every column enabled at shift 0, which
-  // brings its posteriors back to natural order for unload.
-  wire issue_run = (st_q[issue_slot] == ST_RUN) && !abt_q[issue_slot];
-  wire issue_dec = issue_run && !stop_q[issue_slot] && p1_valid_q;
-  wire issue_rot = issue_run && stop_q[issue_slot];
-  wire issue_push = (st_q[issue_slot] == ST_DRAIN) ||
-                    ((st_q[issue_slot] == ST_RUN) && abt_q[issue_slot]);
+  // brings its posteriors back to natural order for unload. A planned row that
+  // lacks a column is dropped and planned again at the slot's next turn.
+  wire issue_live = ((st_q[issue_slot] == ST_RUN) || (st_q[issue_slot] == ST_LOAD)) &&
+                    !abt_q[issue_slot] && !stop_q[issue_slot];
+  wire issue_rot = back_q[issue_slot];
+  wire issue_try = issue_live && !issue_rot && p1_valid_q;
+  wire issue_dec = issue_try && ready_p1_q;
+  wire issue_miss = issue_try && !ready_p1_q;
+
+  // An aborted slot goes to unload at its turn, when its last row is writing
+  // back. It yields to a stop push and tries again at its next turn.
+  wire abort_push = (st_q[issue_slot] == ST_RUN) && abt_q[issue_slot] && !stop_push;
 
   assign p1_valid = issue_dec || issue_rot;
   wire [ZLOG_W-1:0] p1_zlog = zlog_q[issue_slot];
@@ -504,22 +577,23 @@ module nh_dc_ctl #(
   end
 
   // completion to unload
-  assign ul_push_valid = issue_push;
-  assign ul_push_slot = issue_slot;
-  assign ul_push_desc = desc_q[issue_slot];
-  assign ul_push_tag = cwd_q[issue_slot][CWD_TAG_LSB+:TAG_W];
-  assign ul_push_p = cwd_q[issue_slot][CWD_P_LSB+:CW_W];
-  assign ul_push_s = cwd_q[issue_slot][CWD_S_LSB+:CW_W];
-  assign ul_push_k = cwd_q[issue_slot][CWD_K_LSB+:CW_W];
-  assign ul_push_n = cwd_q[issue_slot][CWD_N_LSB+:CW_W];
-  assign ul_push_zlog = zlog_q[issue_slot];
-  assign ul_push_iters = last_iters_q[issue_slot];
-  assign ul_push_failed = !last_clean_q[issue_slot];
-  assign ul_push_aborted = abt_q[issue_slot];
+  wire [DSLOT_W-1:0] push_slot = stop_push ? dec_slot : issue_slot;
+
+  assign ul_push_valid = stop_push || abort_push;
+  assign ul_push_slot = push_slot;
+  assign ul_push_desc = desc_q[push_slot];
+  assign ul_push_tag = cwd_q[push_slot][CWD_TAG_LSB+:TAG_W];
+  assign ul_push_p = cwd_q[push_slot][CWD_P_LSB+:CW_W];
+  assign ul_push_s = cwd_q[push_slot][CWD_S_LSB+:CW_W];
+  assign ul_push_k = cwd_q[push_slot][CWD_K_LSB+:CW_W];
+  assign ul_push_n = cwd_q[push_slot][CWD_N_LSB+:CW_W];
+  assign ul_push_zlog = zlog_q[push_slot];
+  assign ul_push_iters = last_iters_q[push_slot];
+  assign ul_push_failed = !last_clean_q[push_slot];
+  assign ul_push_aborted = !stop_push;
+  assign ul_push_settle = stop_push ? SETTLE : {SETTLE_W{1'b0}};
 
   // slot state updates
-  wire dec_stop = sc_dc_dec_valid && sc_dc_dec_stop;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (k = 0; k < DEC_SLOTS; k = k + 1) begin
@@ -532,6 +606,8 @@ module nh_dc_ctl #(
       stop_q <= {DEC_SLOTS{1'b0}};
       clean_acc_q <= {DEC_SLOTS{1'b0}};
       last_clean_q <= {DEC_SLOTS{1'b0}};
+      back_q <= {DEC_SLOTS{1'b0}};
+      filled_q <= {DEC_SLOTS{1'b0}};
     end else begin
       for (k = 0; k < DEC_SLOTS; k = k + 1) begin
         // abort is sticky until the slot is loaded again
@@ -539,7 +615,7 @@ module nh_dc_ctl #(
           abt_q[k] <= abt_q[k] || gs_tag_aborted[cwd_q[k][CWD_TAG_LSB+:TAG_W]];
         end
 
-        // row sequence
+        // row sequence, stepped back for a dropped row
         if (plan_go && (plan_slot == k[DSLOT_W-1:0])) begin
           if (plan_last) begin
             row_q[k]  <= {ROW_W{1'b0}};
@@ -547,6 +623,17 @@ module nh_dc_ctl #(
           end else begin
             row_q[k] <= row_q[k] + 1'b1;
           end
+        end
+
+        if (issue_miss && (issue_slot == k[DSLOT_W-1:0])) begin
+          row_q[k]  <= p1_row_q;
+          iter_q[k] <= p1_iter_q;
+        end
+
+        // load progress
+        if (ld_done_valid && (ld_done_slot == k[DSLOT_W-1:0])) begin
+          filled_q[k] <= 1'b1;
+          if (ld_done_aborted) abt_q[k] <= 1'b1;
         end
 
         // clean iteration
@@ -564,9 +651,13 @@ module nh_dc_ctl #(
         end
 
         // scheduler decision
-        if (dec_stop && (sc_dc_dec_dslot == k[DSLOT_W-1:0]) && (st_q[k] == ST_RUN)) begin
+        if (dec_stop && (dec_slot == k[DSLOT_W-1:0]) && (st_q[k] == ST_RUN)) begin
           stop_q[k] <= 1'b1;
         end
+
+        // rotate-back row due at the slot's next turn
+        if (issue_rot && (issue_slot == k[DSLOT_W-1:0])) back_q[k] <= 1'b0;
+        if (stop_push && (dec_slot == k[DSLOT_W-1:0])) back_q[k] <= 1'b1;
 
         // life cycle
         case (st_q[k])
@@ -580,25 +671,16 @@ module nh_dc_ctl #(
               last_iters_q[k] <= {ITER_W{1'b0}};
               row_q[k] <= {ROW_W{1'b0}};
               iter_q[k] <= {{(ITER_W - 1) {1'b0}}, 1'b1};
+              filled_q[k] <= 1'b0;
             end
           end
           ST_LOAD: begin
-            if (ld_done_valid && (ld_done_slot == k[DSLOT_W-1:0])) begin
-              st_q[k] <= ld_done_aborted ? ST_DRAIN : ST_RUN;
-              if (ld_done_aborted) abt_q[k] <= 1'b1;
-            end
+            // the previous codeword's unload must have read every column too
+            if (filled_q[k] && !ul_pending[k]) st_q[k] <= ST_RUN;
           end
           ST_RUN: begin
-            if (issue_slot == k[DSLOT_W-1:0]) begin
-              if (issue_rot) st_q[k] <= ST_DRAIN;
-              if (issue_push) st_q[k] <= ST_UNLQ;
-            end
-          end
-          ST_DRAIN: begin
-            if (issue_slot == k[DSLOT_W-1:0]) st_q[k] <= ST_UNLQ;
-          end
-          ST_UNLQ: begin
-            if (ul_pop_valid && (ul_pop_slot == k[DSLOT_W-1:0])) st_q[k] <= ST_IDLE;
+            if (stop_push && (dec_slot == k[DSLOT_W-1:0])) st_q[k] <= ST_IDLE;
+            if (abort_push && (issue_slot == k[DSLOT_W-1:0])) st_q[k] <= ST_IDLE;
           end
           default: st_q[k] <= ST_IDLE;
         endcase

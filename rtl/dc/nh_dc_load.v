@@ -1,7 +1,8 @@
 // Decoder load: copies a codeword from its ingest slot into the posterior
 // storage of a decoder slot, one ingest RAM word per cycle. Loads are served in
-// the order they were admitted. A RAM word holds 4 * ZMAX positions, so it
-// covers four block columns at Z = ZMAX and more at smaller Z.
+// the order they were admitted and follow the unload of the slot's previous
+// codeword column by column. A RAM word holds 4 * ZMAX positions, so it covers
+// four block columns at Z = ZMAX and more at smaller Z.
 module nh_dc_load #(
     parameter ZMAX = 64
 ) (
@@ -15,6 +16,7 @@ module nh_dc_load #(
     sc_dc_load_n,
     ct_slot_zlog,
     gs_tag_aborted,
+    ul_queued,
     ul_reading,
     ul_slot,
     ul_word,
@@ -39,7 +41,6 @@ module nh_dc_load #(
   localparam WORD_LOG = ZLOG_MAX + 2;
   localparam REQ_W = DSLOT_W + ISLOT_W + TAG_W + ZLOG_W + IWORD_W;
   localparam LLRS_W = NB_MAX * ZMAX * LLR_W;
-  localparam [IWORD_W:0] RD_AHEAD = IG_RD_LAT + 2;
 
   input wire clk;
   input wire rst_n;
@@ -53,10 +54,11 @@ module nh_dc_load #(
   input wire [CSLOT_N*ZLOG_W-1:0] ct_slot_zlog;
   input wire [BT_DEPTH-1:0] gs_tag_aborted;
 
-  // unload in progress, which a load of the same slot must not overtake
+  // unload of a slot's previous codeword, which its load must not overtake
+  input wire [DEC_SLOTS-1:0] ul_queued;
   input wire ul_reading;
   input wire [DSLOT_W-1:0] ul_slot;
-  input wire [IWORD_W-1:0] ul_word;
+  input wire [IWORD_W:0] ul_word;
   input wire [ZLOG_W-1:0] ul_zlog;
 
   output reg dc_ig_rd_valid;
@@ -98,7 +100,11 @@ module nh_dc_load #(
   wire [2:0] req_level;
   reg busy_q;
 
+  // an idle load takes the command directly
+  wire req_bypass = !busy_q && req_empty && sc_dc_load_valid;
   wire req_pop = !busy_q && !req_empty;
+  wire req_start = req_bypass || req_pop;
+  wire [REQ_W-1:0] req_next = req_empty ? req_push : req_head;
 
   // one load per decoder slot at most, so the queue never fills
   wire unused_req = req_full || (|req_level) || req_last[IWORD_W] || (|req_end[WORD_LOG-1:0]) ||
@@ -110,7 +116,7 @@ module nh_dc_load #(
   ) u_req (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (sc_dc_load_valid),
+      .push     (sc_dc_load_valid && !req_bypass),
       .push_data(req_push),
       .full     (req_full),
       .pop      (req_pop),
@@ -119,10 +125,7 @@ module nh_dc_load #(
       .level    (req_level)
   );
 
-  // load in progress
-  // The slot may start decoding once its last read has issued, because the
-  // last write lands three cycles later and the first row reads four cycles
-  // after its plan at the earliest.
+  // load in progress, done once the last write has landed
   reg reading_q;
   reg done_q;
   reg abort_q;
@@ -143,20 +146,26 @@ module nh_dc_load #(
   wire in_flight = dc_ig_rd_valid || (|rd_pipe_q) || wr_valid_q;
   wire abort_now = abort_q || gs_tag_aborted[tag_q];
 
-  // Wait while the unload of the slot's previous codeword has not read every
-  // column of the word. A word of a smaller Z spans more columns, so a load can
-  // catch up with an unload. The write lands three cycles after the read, and
-  // unload reads one word per cycle until then.
+  // Wait while the unload of the slot's previous codeword is queued, or has not
+  // read every column of the word by the cycle its write lands. The write lands
+  // IG_RD_LAT + 2 cycles after the read decision, and unload reads one word per
+  // cycle from its current word on, a negative one while it waits for the
+  // rotate-back row. A same-cycle read and write is safe because unload
+  // registers what it reads. A word of a smaller Z spans more columns, so a load
+  // can catch up with an unload.
   localparam COLS_W = IWORD_W + 2 + WORD_LOG - ZLOG_MIN;
   localparam [ZLOG_W-1:0] WORD_ZLOG = WORD_LOG[ZLOG_W-1:0];
+  localparam signed [IWORD_W+1:0] RD_AHEAD = IG_RD_LAT + 3;
 
+  wire signed [IWORD_W+1:0] read_words = $signed({ul_word[IWORD_W], ul_word}) + RD_AHEAD;
+  wire [IWORD_W:0] read_end = read_words[IWORD_W+1] ? {(IWORD_W + 1) {1'b0}} : read_words[IWORD_W:0];
   wire [IWORD_W:0] load_end = {1'b0, word_q} + 1'b1;
-  wire [IWORD_W:0] read_end = {1'b0, ul_word} + RD_AHEAD;
   wire [COLS_W-1:0] load_base = {{(COLS_W - IWORD_W - 1) {1'b0}}, load_end};
   wire [COLS_W-1:0] read_base = {{(COLS_W - IWORD_W - 1) {1'b0}}, read_end};
   wire [COLS_W-1:0] load_cols = load_base << (WORD_ZLOG - zlog_q);
   wire [COLS_W-1:0] read_cols = read_base << (WORD_ZLOG - ul_zlog);
-  wire behind_unload = ul_reading && (ul_slot == dslot_q) && (load_cols > read_cols);
+  wire behind_unload = ul_queued[dslot_q] ||
+                       (ul_reading && (ul_slot == dslot_q) && (load_cols > read_cols));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,12 +192,12 @@ module nh_dc_load #(
       dc_ig_release_valid <= 1'b0;
       ld_done_valid <= 1'b0;
 
-      if (req_pop) begin
+      if (req_start) begin
         busy_q <= 1'b1;
         reading_q <= 1'b1;
         done_q <= 1'b0;
         abort_q <= 1'b0;
-        {dslot_q, islot_q, tag_q, zlog_q, last_q} <= req_head;
+        {dslot_q, islot_q, tag_q, zlog_q, last_q} <= req_next;
         word_q <= {IWORD_W{1'b0}};
       end else if (busy_q) begin
         abort_q <= abort_now;
@@ -205,9 +214,6 @@ module nh_dc_load #(
             if (word_q == last_q) begin
               reading_q <= 1'b0;
               done_q <= 1'b1;
-              ld_done_valid <= 1'b1;
-              ld_done_slot <= dslot_q;
-              ld_done_aborted <= 1'b0;
             end
           end
         end else if (!in_flight) begin
@@ -215,11 +221,9 @@ module nh_dc_load #(
           busy_q <= 1'b0;
           dc_ig_release_valid <= 1'b1;
           dc_ig_release_slot <= islot_q;
-          if (!done_q) begin
-            ld_done_valid <= 1'b1;
-            ld_done_slot <= dslot_q;
-            ld_done_aborted <= 1'b1;
-          end
+          ld_done_valid <= 1'b1;
+          ld_done_slot <= dslot_q;
+          ld_done_aborted <= !done_q;
         end
       end
     end

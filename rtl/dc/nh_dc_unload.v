@@ -1,8 +1,10 @@
 // Decoder unload: takes finished slots in order, writes their information bits
 // to reorder as pages and counts the transmitted positions whose decision
-// differs from the channel. The posteriors are in natural order by then, so
-// a page is a fixed slice of the block columns for each lifting size. One
-// ingest RAM word of positions is read per cycle, up to N.
+// differs from the channel. The posteriors are in natural order once the
+// slot's rotate-back row has written back, so a page is a fixed slice of the
+// block columns for each lifting size. One ingest RAM word of positions is
+// read per cycle, up to N, and never stalls, so the next load of the slot can
+// follow it.
 module nh_dc_unload #(
     parameter ZMAX = 64
 ) (
@@ -20,9 +22,9 @@ module nh_dc_unload #(
     ul_push_iters,
     ul_push_failed,
     ul_push_aborted,
-    ul_pop_valid,
-    ul_pop_slot,
+    ul_push_settle,
     gs_tag_aborted,
+    ul_queued,
     ul_slot,
     ul_reading,
     ul_word,
@@ -51,6 +53,7 @@ module nh_dc_unload #(
   localparam WSUM_W = WORD_LOG + 1;
   localparam OFF_W = CW_W + 2;
   localparam POS_W = WORD_LOG + 1;
+  localparam SETTLE_W = 3;
   localparam REQ_W = DSLOT_W + DESC_W + TAG_W + 4 * CW_W + ZLOG_W + ITER_W + 2;
   localparam HEAD_W = DSLOT_W + DESC_W + TAG_W + 4 * CW_W;
   localparam [CW_W:0] WORD_ROUND = ING_POS[CW_W:0] - 1'b1;
@@ -73,13 +76,13 @@ module nh_dc_unload #(
   input wire [ITER_W-1:0] ul_push_iters;
   input wire ul_push_failed;
   input wire ul_push_aborted;
-  output wire ul_pop_valid;
-  output wire [DSLOT_W-1:0] ul_pop_slot;
+  input wire [SETTLE_W-1:0] ul_push_settle;
   input wire [BT_DEPTH-1:0] gs_tag_aborted;
 
+  output wire [DEC_SLOTS-1:0] ul_queued;
   output wire [DSLOT_W-1:0] ul_slot;
   output wire ul_reading;
-  output wire [IWORD_W-1:0] ul_word;
+  output wire [IWORD_W:0] ul_word;
   output wire [ZLOG_W-1:0] ul_zlog;
   input wire [HARD_W-1:0] ul_hard;
   input wire [HARD_W-1:0] ul_chan;
@@ -152,11 +155,35 @@ module nh_dc_unload #(
   assign {head_slot, head_desc, head_tag, head_p, head_s, head_k, head_n} = head_upper;
   assign {head_zlog, head_iters, head_failed, head_aborted} = req_head[REQ_W-HEAD_W-1:0];
 
-  // The slot is free once its unload starts. A new load of the slot cannot
-  // write a RAM word's columns until several cycles after unload has read them,
-  // because unload reads one word per cycle and never stalls.
-  assign ul_pop_valid = req_pop;
-  assign ul_pop_slot = head_slot;
+  // Each slot counts down until its posteriors can be read, from the settle
+  // time given with the push. A queued slot holds off its next load.
+  reg [SETTLE_W-1:0] settle_q[0:DEC_SLOTS-1];
+  reg [DEC_SLOTS-1:0] queued_q;
+  integer k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < DEC_SLOTS; k = k + 1) settle_q[k] <= {SETTLE_W{1'b0}};
+      queued_q <= {DEC_SLOTS{1'b0}};
+    end else begin
+      for (k = 0; k < DEC_SLOTS; k = k + 1) begin
+        if (ul_push_valid && (ul_push_slot == k[DSLOT_W-1:0])) begin
+          settle_q[k] <= ul_push_settle;
+        end else if (settle_q[k] != {SETTLE_W{1'b0}}) begin
+          settle_q[k] <= settle_q[k] - 1'b1;
+        end
+      end
+      if (req_pop) queued_q[head_slot] <= 1'b0;
+      if (ul_push_valid && !ul_push_aborted) queued_q[ul_push_slot] <= 1'b1;
+    end
+  end
+
+  assign ul_queued = queued_q;
+
+  // first word read after the wait, negative while the slot settles
+  wire [SETTLE_W-1:0] head_settle = settle_q[head_slot];
+  wire [IWORD_W:0] head_wait = {{(IWORD_W + 1 - SETTLE_W) {1'b0}}, head_settle - 1'b1};
+  wire [IWORD_W:0] head_start = (head_settle == {SETTLE_W{1'b0}}) ? {(IWORD_W + 1) {1'b0}} : -head_wait;
 
   // unload in progress
   reg reading_q;
@@ -168,7 +195,7 @@ module nh_dc_unload #(
   reg [ITER_W-1:0] iters_q;
   reg failed_q;
   reg [IWORD_W-1:0] last_q;
-  reg [IWORD_W-1:0] word_q;
+  reg [IWORD_W:0] word_q;
 
   // bounds relative to the current word: information bits [p, K - s), parity
   // bits [K, N)
@@ -187,6 +214,7 @@ module nh_dc_unload #(
       (|head_end[CW_W:WORD_LOG+IWORD_W+1]);
 
   wire abort_now = abort_q || gs_tag_aborted[tag_q];
+  wire live = reading_q && !word_q[IWORD_W];
 
   reg u1_valid_q;
   reg u2_valid_q;
@@ -207,7 +235,7 @@ module nh_dc_unload #(
       iters_q <= {ITER_W{1'b0}};
       failed_q <= 1'b0;
       last_q <= {IWORD_W{1'b0}};
-      word_q <= {IWORD_W{1'b0}};
+      word_q <= {(IWORD_W + 1) {1'b0}};
       info_lo_q <= {OFF_W{1'b0}};
       info_hi_q <= {OFF_W{1'b0}};
       par_lo_q <= {OFF_W{1'b0}};
@@ -232,7 +260,7 @@ module nh_dc_unload #(
         iters_q <= head_iters;
         failed_q <= head_failed;
         last_q <= head_last[IWORD_W-1:0];
-        word_q <= {IWORD_W{1'b0}};
+        word_q <= head_start;
         info_lo_q <= {2'b00, head_p};
         info_hi_q <= {2'b00, head_k} - {2'b00, head_s};
         par_lo_q <= {2'b00, head_k};
@@ -242,11 +270,13 @@ module nh_dc_unload #(
 
         if (reading_q) begin
           word_q <= word_q + 1'b1;
-          info_lo_q <= info_lo_q - WORD_STEP;
-          info_hi_q <= info_hi_q - WORD_STEP;
-          par_lo_q <= par_lo_q - WORD_STEP;
-          par_hi_q <= par_hi_q - WORD_STEP;
-          if (abort_now || (word_q == last_q)) reading_q <= 1'b0;
+          if (live) begin
+            info_lo_q <= info_lo_q - WORD_STEP;
+            info_hi_q <= info_hi_q - WORD_STEP;
+            par_lo_q  <= par_lo_q - WORD_STEP;
+            par_hi_q  <= par_hi_q - WORD_STEP;
+          end
+          if (abort_now || (live && (word_q[IWORD_W-1:0] == last_q))) reading_q <= 1'b0;
         end else if (!draining) begin
           busy_q <= 1'b0;
           dc_ro_done_valid <= 1'b1;
@@ -335,7 +365,7 @@ module nh_dc_unload #(
 
   // U1: page write, chunk counts
   reg [ING_POS-1:0] u1_diff_q;
-  wire page_go = reading_q && !abort_now && (info_hi_q > 0);
+  wire page_go = live && !abort_now && (info_hi_q > 0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,7 +374,7 @@ module nh_dc_unload #(
       dc_ro_wr_desc <= {DESC_W{1'b0}};
       dc_ro_wr_page <= {CWPAGE_W{1'b0}};
     end else begin
-      u1_valid_q <= reading_q;
+      u1_valid_q <= live;
       dc_ro_wr_valid <= page_go;
       dc_ro_wr_desc <= desc_q;
       dc_ro_wr_page <= word_q[CWPAGE_W-1:0];

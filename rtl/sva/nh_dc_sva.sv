@@ -29,10 +29,15 @@ module nh_dc_sva #(
     s1_check,
     s1_tag,
     s1_msg,
+    p1_valid,
+    p1_slot,
+    p1_en,
     s4_write,
     s4_slot,
+    s4_rot,
     ld_we,
     ld_slot,
+    ul_queued,
     ul_reading,
     ul_slot,
     ul_word,
@@ -71,13 +76,18 @@ module nh_dc_sva #(
   input wire s1_check;
   input wire [TAG_W-1:0] s1_tag;
   input wire [ZMAX*ENTRY_W-1:0] s1_msg;
+  input wire p1_valid;
+  input wire [DSLOT_W-1:0] p1_slot;
+  input wire [NB_MAX-1:0] p1_en;
   input wire s4_write;
   input wire [DSLOT_W-1:0] s4_slot;
+  input wire s4_rot;
   input wire [NB_MAX-1:0] ld_we;
   input wire [DSLOT_W-1:0] ld_slot;
+  input wire [DEC_SLOTS-1:0] ul_queued;
   input wire ul_reading;
   input wire [DSLOT_W-1:0] ul_slot;
-  input wire [IWORD_W-1:0] ul_word;
+  input wire [IWORD_W:0] ul_word;
   input wire [ZLOG_W-1:0] ul_zlog;
 
   default clocking cb @(posedge clk);
@@ -100,26 +110,85 @@ module nh_dc_sva #(
   message_tag_matches :
   assert property (s1_check |-> tag_differs == {ZMAX{1'b0}});
 
-  // load writes a slot that has no row in flight
-  load_apart_from_write_back :
-  assert property (s4_write && (|ld_we) |-> ld_slot != s4_slot);
+  // rows from pre-stage p1 to stage 4, with the columns they enable and
+  // whether one of those had not been loaded when the row issued
+  reg [NB_MAX-1:0] loaded_q[0:DEC_SLOTS-1];
+  reg [3:0] row_valid_q;
+  reg [3:0] row_gap_q;
+  reg [DSLOT_W-1:0] row_slot_q[0:3];
+  reg [NB_MAX-1:0] row_en_q[0:3];
 
-  // a load that follows an unload of the same slot writes only columns already read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int m = 0; m < DEC_SLOTS; m = m + 1) loaded_q[m] <= {NB_MAX{1'b0}};
+      row_valid_q <= 4'd0;
+      row_gap_q   <= 4'd0;
+    end else begin
+      for (int m = 0; m < DEC_SLOTS; m = m + 1) begin
+        if (sc_dc_load_valid && (sc_dc_load_dslot == m)) loaded_q[m] <= {NB_MAX{1'b0}};
+        else if (ld_slot == m) loaded_q[m] <= loaded_q[m] | ld_we;
+      end
+      row_valid_q <= {row_valid_q[2:0], p1_valid};
+      row_gap_q   <= {row_gap_q[2:0], |(p1_en & ~loaded_q[p1_slot])};
+    end
+  end
+
+  always @(posedge clk) begin
+    row_slot_q[0] <= p1_slot;
+    row_en_q[0]   <= p1_en;
+    for (int i = 1; i < 4; i = i + 1) begin
+      row_slot_q[i] <= row_slot_q[i-1];
+      row_en_q[i]   <= row_en_q[i-1];
+    end
+  end
+
+  // a decoding row reads only columns that its codeword's load has written
+  row_on_loaded_columns :
+  assert property (s4_write && !s4_rot |-> !row_gap_q[3]);
+
+  // no load write to a column that a row of the slot holds in stages 1 to 4,
+  // so a slot is reloaded only after its last row has written back
+  wire [3:0] row_meets_load;
+
+  for (genvar i = 0; i < 4; i = i + 1) begin : g_meet
+    assign row_meets_load[i] = row_valid_q[i] && (row_slot_q[i] == ld_slot) &&
+        ((row_en_q[i] & ld_we) != {NB_MAX{1'b0}});
+  end
+
+  load_apart_from_rows :
+  assert property (row_meets_load == 4'd0);
+
+  // a load writes only columns that the slot's previous unload has read, and
+  // nothing while that unload is still queued
   localparam COLS_W = IWORD_W + 3 + ZLOG_MAX - ZLOG_MIN;
   localparam WORD_LOG = ZLOG_MAX + 2;
   localparam [ZLOG_W-1:0] WORD_ZLOG = WORD_LOG[ZLOG_W-1:0];
 
-  wire [ IWORD_W:0] words_read = {1'b0, ul_word} + 1'b1;
+  wire ul_live = ul_reading && !ul_word[IWORD_W];
+  wire [IWORD_W:0] words_read = ul_live ? ul_word + 1'b1 : {(IWORD_W + 1) {1'b0}};
+  wire [IWORD_W:0] words_done = ul_live ? ul_word : {(IWORD_W + 1) {1'b0}};
   wire [COLS_W-1:0] read_base = {{(COLS_W - IWORD_W - 1) {1'b0}}, words_read};
+  wire [COLS_W-1:0] done_base = {{(COLS_W - IWORD_W - 1) {1'b0}}, words_done};
   wire [COLS_W-1:0] cols_read = read_base << (WORD_ZLOG - ul_zlog);
+  wire [COLS_W-1:0] cols_done = done_base << (WORD_ZLOG - ul_zlog);
   wire [NB_MAX-1:0] col_unread;
+  wire [NB_MAX-1:0] col_pending;
 
   for (genvar c = 0; c < NB_MAX; c = c + 1) begin : g_unread
-    assign col_unread[c] = (c >= cols_read);
+    assign col_unread[c]  = (c >= cols_read);
+    assign col_pending[c] = (c >= cols_done);
   end
 
   load_behind_unload :
   assert property (ul_reading && (ld_slot == ul_slot) |-> (ld_we & col_unread) == {NB_MAX{1'b0}});
+
+  load_after_queued_unload :
+  assert property ((|ld_we) |-> !ul_queued[ld_slot]);
+
+  // unload reads a column only after the last write back of its codeword
+  unload_reads_settled_columns :
+  assert property (ul_live && s4_write && (s4_slot == ul_slot) |->
+                   (row_en_q[3] & col_pending) == {NB_MAX{1'b0}});
 
   // admission and the boundary handshake
   load_into_free_slot :
@@ -194,9 +263,10 @@ module nh_dc_sva #(
   page_of_open_descriptor :
   assert property (dc_ro_wr_valid |-> desc_open_q[dc_ro_wr_desc]);
 
-  // four slots plus the one whose unload has freed its slot
+  // A slot is free once its codeword stops, so besides the four slots there
+  // can be one codeword queued for unload per slot and the one being unloaded.
   open_codewords_bounded :
-  assert property (open_count <= DEC_SLOTS + 1);
+  assert property (open_count <= 2 * DEC_SLOTS + 1);
 
 endmodule
 
@@ -230,10 +300,15 @@ bind nh_dc nh_dc_sva #(
     .s1_check           (s1_check),
     .s1_tag             (s1_tag),
     .s1_msg             (s1_msg),
+    .p1_valid           (p1_valid),
+    .p1_slot            (p1_slot),
+    .p1_en              (p1_en),
     .s4_write           (s4_write),
     .s4_slot            (s4_slot),
+    .s4_rot             (s4_rot),
     .ld_we              (ld_we),
     .ld_slot            (ld_slot),
+    .ul_queued          (ul_queued),
     .ul_reading         (ul_reading),
     .ul_slot            (ul_slot),
     .ul_word            (ul_word),
