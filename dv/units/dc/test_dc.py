@@ -133,6 +133,9 @@ class Harness:
         self.last_load = -10
         self.loads = 0
         self.load_gap = 2
+        self.load_gaps = [2, 2, 3, 5, 17]
+        self.admit_delay = 1
+        self.free_since = [0] * DEC_SLOTS
         self.aborted = 0
         self.ig_pipe = deque([None] * IG_RD_LAT)
         self.ct_next = None
@@ -312,6 +315,11 @@ class Harness:
 
         # slot free after load
         self.slot_free = value["dc_sc_slot_free"]
+        for dslot in range(DEC_SLOTS):
+            if not (self.slot_free >> dslot) & 1:
+                self.free_since[dslot] = None
+            elif self.free_since[dslot] is None:
+                self.free_since[dslot] = self.cycle
         for dslot, since in list(self.pending_free.items()):
             if not (self.slot_free >> dslot) & 1:
                 del self.pending_free[dslot]
@@ -455,14 +463,15 @@ class Harness:
         if not self.free_desc or not self.free_islot:
             return
         job = self.queue[0]
-        candidates = [d for d in range(DEC_SLOTS) if (self.slot_free >> d) & 1 and d not in self.pending_free]
+        candidates = [d for d in range(DEC_SLOTS) if (self.slot_free >> d) & 1 and d not in self.pending_free
+                      and self.cycle + 1 - self.free_since[d] >= self.admit_delay]
         if job.dslot is not None:
             candidates = [d for d in candidates if d == job.dslot]
         if not candidates:
             return
         self.queue.popleft()
         self.assign(job, int(self.rng.choice(candidates)), self.cycle + 1)
-        self.load_gap = int(self.rng.choice([2, 2, 3, 5, 17]))
+        self.load_gap = int(self.rng.choice(self.load_gaps))
         self.load_next = job
 
     def forget(self):
@@ -474,6 +483,7 @@ class Harness:
         self.free_islot = list(range(ING_SLOTS))
         self.slot_job = [None] * DEC_SLOTS
         self.pending_free.clear()
+        self.free_since = [0] * DEC_SLOTS
         self.ig_pipe = deque([None] * IG_RD_LAT)
         self.dec_next = self.ct_next = self.load_next = None
         self.aborted = 0
@@ -712,3 +722,65 @@ async def test_reset_mid_traffic(dut):
         h.submit(noisy_job(rng, h, f"after/{i}", 0, 2.8 + rng.random(), cap=pick_cap(rng), tag=32))
     await h.wait_idle(200000)
     finish(h)
+
+
+# slot turnaround
+FLOOR = 8
+FLOOR_EBN0_DB = 2.0
+FLOOR_CODEWORDS = 48
+TURNAROUND_MAX = 20
+CYCLES_PER_CODEWORD_MAX = 101
+
+
+@cocotb.test()
+async def test_slot_turnaround(dut):
+    """All four slots busy with r81 codewords that stop at an 8-iteration floor: cycles per codeword and turnaround."""
+    h = await start(dut, "turnaround")
+    rng = np.random.default_rng(seed_of("turnaround-stimulus"))
+    code = codes.r81(ZMAX)
+    h.set_code(0, code)
+
+    # The scheduler issues a load two cycles after it first sees a slot free and
+    # at most every other cycle, and ingest always holds a complete codeword.
+    h.admit_delay = 2
+    h.load_gaps = [2]
+    for i in range(FLOOR_CODEWORDS):
+        while True:
+            job = noisy_job(rng, h, f"floor/{i}", 0, FLOOR_EBN0_DB, cap=FLOOR, tag=60 + i % 8)
+            if not fixed.decode(code, job.llr, FLOOR).converged:
+                break
+        h.submit(job)
+    await h.wait_idle(FLOOR_CODEWORDS * 4 * code.m_b * FLOOR)
+
+    done = [job for job in h.finished if len(job.boundaries) == FLOOR]
+    if len(done) != FLOOR_CODEWORDS:
+        h.error(f"{FLOOR_CODEWORDS - len(done)} codewords did not run exactly {FLOOR} iterations")
+
+    # Turnaround: the slot time lost between a codeword's last boundary and the
+    # next codeword's first one, beyond one iteration. The first two codewords
+    # of each slot cover the start, when the loads queue behind each other.
+    slot_time = 4 * code.m_b
+    lost = {d: [] for d in range(DEC_SLOTS)}
+    for dslot in range(DEC_SLOTS):
+        jobs = sorted((job for job in done if job.dslot_used == dslot), key=lambda job: job.load_cycle)
+        for old, new in zip(jobs[2:], jobs[3:]):
+            lost[dslot].append(new.boundaries[0][0] - old.boundaries[-1][0] - slot_time)
+    steady = [t for values in lost.values() for t in values]
+    for dslot, values in lost.items():
+        shown = f"{min(values)} to {max(values)}, mean {np.mean(values):.1f}" if values else "none measured"
+        h.log.info(f"decoder slot {dslot}: turnaround {shown} cycles over {len(values)} codewords")
+
+    # cycles per codeword over whole rounds of four, after the first two rounds
+    ends = sorted(job.boundaries[-1][0] for job in done)
+    first = 2 * DEC_SLOTS
+    rounds = (len(ends) - 1 - first) // DEC_SLOTS
+    per_codeword = (ends[first + rounds * DEC_SLOTS] - ends[first]) / (rounds * DEC_SLOTS) if rounds > 0 else None
+    h.log.info(f"steady state: {per_codeword} cycles per floor codeword at {DEC_SLOTS} slots "
+               f"({FLOOR} iterations of {slot_time} cycles), plan {CYCLES_PER_CODEWORD_MAX}")
+
+    assert all(len(values) >= 6 for values in lost.values()), f"too few turnarounds measured: {lost}"
+    assert per_codeword is not None and rounds >= 6, "too few rounds measured"
+    finish(h)
+    assert max(steady) <= TURNAROUND_MAX, f"turnaround up to {max(steady)} cycles, plan {TURNAROUND_MAX}"
+    assert per_codeword <= CYCLES_PER_CODEWORD_MAX, \
+        f"{per_codeword:.2f} cycles per floor codeword, plan {CYCLES_PER_CODEWORD_MAX}"
