@@ -265,6 +265,114 @@ columns with the row's enable mask. Messages are stored compressed: the two
 offset magnitudes, the index of the first minimum and the signs of the enabled
 edges in column order, with the burst tag for an assertion.
 
+Decoder slots
+-------------
+
+A decoder slot holds one codeword at a time and goes through load, run and
+unload. The scheduler sees the slot as free (``dc_sc_slot_free``) from the
+cycle of the stop decision on, so the next codeword loads while the old one
+unloads, and the new codeword's first rows issue before its load has finished.
+
+When the scheduler stops a slot, the decoder queues the codeword for unload in
+the decision cycle, with everything unload needs, and issues one rotate-back
+row at the slot's next turn. That row enables every column at shift 0 and adds
+no message, so four cycles later it writes the posteriors back in natural
+order. Unload takes the queued codewords in order, starts reading a slot once
+that write back is done and then reads one ingest RAM word per cycle without a
+stall. An aborted codeword is queued at the slot's turn after the abort, when
+its last row is writing back, and unload reads nothing of it. A codeword that
+is aborted after it was queued is noticed by unload, which stops reading and
+completes it as aborted.
+
+The load of the next codeword does not start while the slot's old codeword is
+still queued for unload. After that, it requests RAM word ``w`` only if unload
+reads the columns of ``w`` no later than the cycle in which the load writes
+them, four cycles after the request. Unload registers what it reads, so a read
+and a write of the same column in one cycle are safe. A RAM word spans more
+columns at a smaller lifting size, so the comparison is made in columns.
+
+While the slot loads, a planned row issues only if every column it enables has
+been written, counting the write of the cycle two before its stage 1.
+Otherwise the row is dropped in pre-stage p1 and planned again at the slot's
+next turn. The last row of an iteration also waits until the whole load has
+landed and unload has read every column of the old codeword, so no boundary,
+stop or rotate-back row can meet a load write. An abort during the load stops
+the reads, and once the writes in flight have landed the slot goes to unload
+like any aborted slot.
+
+These rules are checked by assertions in ``nh_dc_sva``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Assertion
+   * - A row reads only columns its codeword's load has written
+     - ``row_on_loaded_columns``
+   * - No load write to a column that a row of the slot holds in stages 1 to 4
+     - ``load_apart_from_rows``
+   * - A load writes only columns that the previous unload of the slot has read
+     - ``load_behind_unload``, ``load_after_queued_unload``
+   * - Unload reads a column only after the last write back of its codeword
+     - ``unload_reads_settled_columns``
+
+The table follows one slot at the 12-row code, counting from the cycle ``T``
+in which the last row of a codeword that stops at its boundary is in stage 1.
+The scheduler issues the load two cycles after it first sees the slot free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``T + 4``
+     - The slot's next row issues speculatively
+   * - ``T + 5``
+     - ``dc_sc_bnd_valid``
+   * - ``T + 6``
+     - Stop decision, unload queue, slot free
+   * - ``T + 7``
+     - Rotate-back row in p1, the speculative row cancelled in stage 4
+   * - ``T + 8``
+     - Load command
+   * - ``T + 9``
+     - First ingest read
+   * - ``T + 12``
+     - Unload reads word 0
+   * - ``T + 13``
+     - Load writes word 0
+   * - ``T + 26``
+     - Load writes word 13, the last one that row 0 needs (column 53)
+   * - ``T + 28``
+     - Row 0 of the next codeword in stage 1
+
+The slot therefore loses 24 cycles between codewords, so a codeword that runs
+the floor of 8 iterations (384 cycles) takes 408 cycles of slot time and four
+slots finish one every 102 cycles. This is 4 cycles more than the planned
+turnaround of 20 cycles. Row 0 needs 14 of the 16 RAM words, and each word
+lands four cycles after its request, so starting at ``T + 24`` would need the
+load command by ``T + 4``, before the stop decision is known. Load and unload
+each serve one slot at a time, so a slot that stops within about 20 cycles of
+another one waits a turn longer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure (12-row code, floor of 8 iterations, four slots busy)
+     - Plan
+     - Measured
+   * - Turnaround per slot
+     - 20 cycles
+     - 24 cycles, 28 once in 36 codeword pairs
+   * - Cycles per floor codeword
+     - 101
+     - 102.0
+
+The figures come from ``test_slot_turnaround`` in the decoder unit testbench at
+``ZMAX=64`` (``python3 dv/units/dc/run_dc.py --zmax 64 --tests
+test_slot_turnaround``). Only that size was run. The 12-row code spans 16 RAM
+words at every ``ZMAX``, so the timing above does not depend on it.
+
 Iteration scheduler
 -------------------
 
