@@ -285,9 +285,9 @@ is aborted after it was queued is noticed by unload, which stops reading and
 completes it as aborted.
 
 The load of the next codeword does not start while the slot's old codeword is
-still queued for unload. After that, it requests RAM word ``w`` only if unload
+still queued for unload. After that, it reads RAM word ``w`` only if unload
 reads the columns of ``w`` no later than the cycle in which the load writes
-them, four cycles after the request. Unload registers what it reads, so a read
+them, three cycles after the ingest read. Unload registers what it reads, so a read
 and a write of the same column in one cycle are safe. A RAM word spans more
 columns at a smaller lifting size, so the comparison is made in columns.
 
@@ -335,7 +335,7 @@ The scheduler issues the load two cycles after it first sees the slot free.
      - Rotate-back row in p1, the speculative row cancelled in stage 4
    * - ``T + 8``
      - Load command
-   * - ``T + 9``
+   * - ``T + 10``
      - First ingest read
    * - ``T + 12``
      - Unload reads word 0
@@ -350,8 +350,8 @@ The slot therefore loses 24 cycles between codewords, so a codeword that runs
 the floor of 8 iterations (384 cycles) takes 408 cycles of slot time and four
 slots finish one every 102 cycles. This is 4 cycles more than the planned
 turnaround of 20 cycles. Row 0 needs 14 of the 16 RAM words, and each word
-lands four cycles after its request, so starting at ``T + 24`` would need the
-load command by ``T + 4``, before the stop decision is known. Load and unload
+lands three cycles after its ingest read, so starting at ``T + 24`` would need
+the load command by ``T + 4``, before the stop decision is known. Load and unload
 each serve one slot at a time, so a slot that stops within about 20 cycles of
 another one waits a turn longer.
 
@@ -368,10 +368,11 @@ another one waits a turn longer.
      - 101
      - 102.0
 
-The figures come from ``test_slot_turnaround`` in the decoder unit testbench at
-``ZMAX=64`` (``python3 dv/units/dc/run_dc.py --zmax 64 --tests
-test_slot_turnaround``). Only that size was run. The 12-row code spans 16 RAM
-words at every ``ZMAX``, so the timing above does not depend on it.
+The figures come from ``test_slot_turnaround`` in the decoder unit testbench
+(``python3 dv/units/dc/run_dc.py --zmax 64 --tests test_slot_turnaround``),
+which gives the same counts at ``ZMAX=64`` and ``ZMAX=16``. ``ZMAX=256`` was not
+run. The 12-row code spans 16 RAM words at every ``ZMAX``, so the timing above
+does not depend on it.
 
 Iteration scheduler
 -------------------
