@@ -13,18 +13,12 @@ PIP_PACKAGES := cocotb==2.1.0 cocotb-coverage==2.0 galois numpy pytest
 
 LINT_ZMAX := 64 256
 ELAB_ZMAX ?= 64
+JOBS ?= $(shell nproc)
 BUILD := build
 TOP := nh_top
 RTL_F := rtl/nh_top.f
 SVA_F := rtl/nh_sva.f
 WAIVERS := rtl/lint/nh_waivers.vlt
-
-# Verilator reads the whole top in over half an hour, almost all of it the
-# decoder's top level, so it lints every unit on its own and the decoder as
-# its sub-units. slang reads the whole top, which covers the wiring.
-LINT_UNITS := nh_gs nh_co nh_ig nh_ct nh_sc nh_ro nh_rg
-LINT_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_ctl nh_dc_load nh_dc_unload nh_dc_msg
-LINT_COMMON := +incdir+rtl/include rtl/common/*.v rtl/macros/*.v
 
 # Yosys's abc hangs with a long TMPDIR
 export TMPDIR := /tmp
@@ -37,25 +31,16 @@ SLANG_LINT := slang -Wextra -Werror --top $(TOP)
 all: lint test elab
 
 # lint
-LINT_TARGETS := $(foreach z,$(LINT_ZMAX),lint-slang-$(z) \
-  $(foreach u,$(LINT_UNITS) $(LINT_DC_PARTS),lint-$(u)-$(z)))
+# Both linters read the whole top with its bound checkers at every shipped ZMAX.
+LINT_TARGETS := $(foreach z,$(LINT_ZMAX),lint-verilator-$(z) lint-slang-$(z))
 
 lint: $(LINT_TARGETS)
 
+lint-verilator-%:
+	$(VERILATOR_LINT) --top-module $(TOP) -GZMAX=$* -F $(RTL_F) -F $(SVA_F)
+
 lint-slang-%:
 	$(SLANG_LINT) -G ZMAX=$* -F $(RTL_F) -F $(SVA_F)
-
-$(foreach z,$(LINT_ZMAX),$(foreach u,$(LINT_UNITS),lint-$(u)-$(z))): lint-%:
-	$(VERILATOR_LINT) --top-module $(word 1,$(subst -, ,$*)) -GZMAX=$(lastword $(subst -, ,$*)) \
-	  $(LINT_COMMON) -F rtl/$(word 1,$(subst -, ,$*)).f rtl/sva/$(word 1,$(subst -, ,$*))_sva.sv
-
-$(foreach z,$(LINT_ZMAX),$(foreach u,$(LINT_DC_PARTS),lint-$(u)-$(z))): lint-%:
-	$(VERILATOR_LINT) --top-module $(word 1,$(subst -, ,$*)) -GZMAX=$(lastword $(subst -, ,$*)) \
-	  $(LINT_COMMON) -F rtl/nh_dc.f -F rtl/nh_ct.f
-
-# The full top through Verilator, outside CI because of its run time
-lint-full:
-	$(VERILATOR_LINT) --top-module $(TOP) -GZMAX=64 -F $(RTL_F) -F $(SVA_F)
 
 # elaboration
 # read_slang flattens the design, so check also sees loops that cross module
@@ -76,26 +61,26 @@ elab:
 # tests
 test: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests "$(TESTS)" --zmax $(ZMAX) --seed $(SEED) \
-	  --onus $(ONUS) --noisy $(NOISY)
+	  --onus $(ONUS) --noisy $(NOISY) --jobs $(JOBS)
 
 # unit testbenches and target measurements
 test-co: $(VENV_STAMP)
-	$(VENV)/bin/python dv/run.py --tests co_unit --seed $(SEED)
+	$(VENV)/bin/python dv/run.py --tests co_unit --seed $(SEED) --jobs $(JOBS)
 
 test-dc: $(VENV_STAMP)
-	$(VENV)/bin/python dv/run.py --tests dc_unit --seed $(SEED)
+	$(VENV)/bin/python dv/run.py --tests dc_unit --seed $(SEED) --jobs $(JOBS)
 
 accuracy: $(VENV_STAMP)
 	$(VENV)/bin/python dv/model/accuracy.py --z 256 --words 20000
 
 delineation: $(VENV_STAMP)
-	$(VENV)/bin/python dv/run.py --tests co_unit_full --seed $(SEED)
+	$(VENV)/bin/python dv/run.py --tests co_unit_full --seed $(SEED) --jobs $(JOBS)
 
-# mutants of the units whose own tests pass
-MUTANT_UNITS ?= co
+# mutants, every row of the table unless MUTANT_UNITS names some units
+MUTANT_UNITS ?=
 
 mutants: $(VENV_STAMP)
-	$(VENV)/bin/python dv/mutants/run.py --units $(MUTANT_UNITS) --jobs 2
+	$(VENV)/bin/python dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS)
 
 # synthesis
 # make synth takes the full-size design through the OpenROAD flow in

@@ -1,13 +1,13 @@
 #!/usr/bin/env python3
-"""Build nh_top with Verilator and run the top-level and unit tests."""
+"""Build the simulation models with Verilator and run the top-level, unit and model tests."""
 
 import argparse
-import copy
 import hashlib
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -32,19 +32,33 @@ CI_TESTS = [
     "test_lane_offsets_full_rate",
     "test_reset_mid_traffic",
     "test_idle_frames",
+    "test_abort_causes",
+    "test_noisy_onu",
     "co_unit",
     "dc_unit",
     "model_tests",
 ]
 
-# The decoder testbench runs at ZMAX=16 in CI because nh_dc takes about 25
-# minutes to verilate at ZMAX=64; dc_unit_z64 runs the full size.
-DC_UNIT_ZMAX = {"dc_unit": 16, "dc_unit_z64": 64}
-
 # top-level test modules, each in dv/tests; test names are unique across them
 TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review")
                if (DV / "tests" / f"{m}.py").exists()]
-BUILD_JOBS = 4
+
+# Peak memory of one Verilator build and compile, in GB, used to decide how
+# many builds can overlap.
+BUILD_MEMORY = {"nh_top": 3.0, "nh_dc": 3.0, "nh_co": 1.0}
+SPARE_MEMORY = 2.0
+
+# C++ optimisation of the models (OPT_FAST, OPT_SLOW, OPT_GLOBAL). The rarely
+# run code goes at -O0, and -O1 compiles the decoder in a fraction of the
+# time of Verilator's default -Os at about the same simulation speed.
+OPT = ("-O1", "-O0", "-O1")
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
 
 
 def parse_args():
@@ -55,11 +69,12 @@ def parse_args():
     ap.add_argument("--onus", type=int, default=32)
     ap.add_argument("--noisy", type=int, default=4)
     ap.add_argument("--full", action="store_true", help="full-length delineation run of the correlator unit")
-    ap.add_argument("--jobs", type=int, default=int(os.environ.get("NH_JOBS", "1")),
-                    help="top-level simulator processes at a time")
+    ap.add_argument("--jobs", type=int, default=int(os.environ.get("NH_JOBS", len(os.sched_getaffinity(0)))),
+                    help="simulator processes at a time and compile jobs per build")
     return ap.parse_args()
 
 
+# file lists
 def resolve(entry, here):
     """A file-list entry, relative to the list's own folder or else to the repository root."""
     for base in (here, ROOT):
@@ -96,61 +111,97 @@ def expand(file_list, sources=None, incdirs=None):
     return sources, incdirs
 
 
-def verilator_args(incdirs=()):
-    args = ["-j", str(BUILD_JOBS), "--output-groups", "0", "--assert", "--x-initial", "unique",
-            "--x-assign", "unique", "-Wno-fatal"]
-    args += [f"+incdir+{d}" for d in incdirs]
+def top_sources(root=ROOT):
+    rtl = Path(root) / "rtl"
+    sources, incdirs = expand(rtl / "nh_top.f", [], [rtl / "include"])
+    if (rtl / "nh_sva.f").exists():
+        expand(rtl / "nh_sva.f", sources, incdirs)
+    return sources, incdirs
+
+
+# builds
+class MemoryGate:
+    """Lets a build start while the memory it needs is free; one build may always run."""
+
+    def __init__(self):
+        self.cond = threading.Condition()
+        self.budget = available_memory() - SPARE_MEMORY
+        self.used = 0.0
+
+    def take(self, need):
+        with self.cond:
+            while self.used > 0 and self.used + need > self.budget:
+                self.cond.wait()
+            self.used += need
+
+    def give(self, need):
+        with self.cond:
+            self.used -= need
+            self.cond.notify_all()
+
+
+def available_memory():
+    try:
+        for line in Path("/proc/meminfo").read_text().splitlines():
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 2**20
+    except OSError:
+        pass
+    return 4.0
+
+
+def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log_name="build.log"):
+    """Verilate and compile a model for cocotb; returns (error or None, text for the log).
+
+    An unchanged build is reused: the stamp holds a digest of the commands,
+    Verilator's version and every source and header.
+    """
+    import cocotb_tools.config as cocotb_config
+
+    libs = cocotb_config.libs_dir
+    build_dir = Path(build_dir)
+    cmd = ["verilator", "-cc", "--exe", "-Mdir", str(build_dir), "--top-module", top, "--vpi",
+           "--public-depth", "1", "--prefix", "Vtop", "-o", top,
+           "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+           "--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "--timescale", "1ns/1ps"]
+    cmd += [f"-G{name}={value}" for name, value in params.items()]
     waivers = RTL / "lint" / "nh_waivers.vlt"
     if waivers.exists():
-        args.append(str(waivers))
-    return args
+        cmd.append(str(waivers))
+    cmd += [f"+incdir+{folder}" for folder in incdirs] + [str(arg) for arg in extra]
+    cmd += [str(cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp")]
+    cmd += [str(source) for source in sources]
+    make = ["make", "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0",
+            f"OPT_FAST={opt[0]}", f"OPT_SLOW={opt[1]}", f"OPT_GLOBAL={opt[2]}"]
 
-
-def make_runner():
-    """Verilator runner that makes only the top level public.
-
-    The stock runner marks every signal public, which stops Verilator from
-    optimizing the decoder and multiplies its C++ several times over. The
-    tests only touch top-level ports.
-    """
-    from cocotb_tools.runner import Verilator
-
-    class TopOnly(Verilator):
-        def _build_command(self):
-            cmds = super()._build_command()
-            verilate = cmds[0]
-            at = verilate.index("--public-flat-rw")
-            verilate[at:at + 1] = ["--public-depth", "1"]
-
-            # The decoder's C++ takes over an hour at the default -Os, so the
-            # model is compiled file by file at -O1.
-            cmds[1] += ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
-
-            # Verilating the decoder takes many minutes, so an unchanged build is reused.
-            stamp = self.build_dir / "build.stamp"
-            digest = hashlib.sha256(subprocess.run(["verilator", "--version"], capture_output=True,
-                                                   text=True).stdout.encode())
-            digest.update(repr(verilate).encode())
-            for source in self._sources:
-                digest.update(Path(source.value).read_bytes())
-            for folder in self.includes + [Path(a[len("+incdir+"):]) for a in verilate
-                                           if a.startswith("+incdir+")]:
-                for header in sorted(Path(folder).glob("*.vh")):
-                    digest.update(header.read_bytes())
-            binary = self.build_dir / self.hdl_toplevel
-            if binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
-                return []
-            stamp.unlink(missing_ok=True)
-            self.stamp = (stamp, digest.hexdigest())
-            return cmds
-
-        def _execute(self, cmds, cwd):
-            super()._execute(cmds, cwd)
-            if cmds and getattr(self, "stamp", None) is not None and "-cc" in cmds[0]:
-                self.stamp[0].write_text(self.stamp[1])
-                self.stamp = None
-
-    return TopOnly()
+    # the job counts do not change the model, so they stay out of the digest
+    digest = hashlib.sha256(subprocess.run(["verilator", "--version"], capture_output=True,
+                                           text=True).stdout.encode())
+    digest.update(repr((cmd, make)).encode())
+    cmd[1:1] = ["-j", str(min(jobs, 4))]
+    make[1:1] = ["-j", str(jobs)]
+    for source in sources + [Path(arg) for arg in extra if Path(str(arg)).is_file()]:
+        digest.update(Path(source).read_bytes())
+    for folder in incdirs:
+        for header in sorted(Path(folder).glob("*.vh")):
+            digest.update(header.read_bytes())
+    stamp = build_dir / "build.stamp"
+    model = build_dir / top
+    if model.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
+        return None, "reused"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    stamp.unlink(missing_ok=True)
+    times = []
+    with open(build_dir / log_name, "w") as log:
+        for step in (cmd, make):
+            start = time.time()
+            log.write("$ " + " ".join(step) + "\n")
+            log.flush()
+            if subprocess.run(step, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT).returncode:
+                return f"{Path(step[0]).name} failed, see {build_dir / log_name}", ""
+            times.append(time.time() - start)
+    stamp.write_text(digest.hexdigest())
+    return None, f"verilate {times[0]:.0f} s, C++ {times[1]:.0f} s"
 
 
 def results(xml_path):
@@ -167,116 +218,170 @@ def results(xml_path):
     return out
 
 
-def run_top(names, args, seed_plusargs, outcome):
-    build_dir = ROOT / "build" / f"sim_zmax{args.zmax}"
-    top_f = RTL / "nh_top.f"
-    if not top_f.exists():
-        for name in names:
-            outcome.append((name, False, "rtl/nh_top.f is missing"))
-        return
-    lists = [top_f] + ([RTL / "nh_sva.f"] if (RTL / "nh_sva.f").exists() else [])
-    runner = make_runner()
-    start = time.time()
-    try:
-        sources, incdirs = [], [RTL / "include"]
-        for f in lists:
-            expand(f, sources, incdirs)
-        build_dir.mkdir(parents=True, exist_ok=True)
-        runner.build(hdl_toplevel="nh_top", build_dir=build_dir, parameters={"ZMAX": args.zmax},
-                     sources=sources, build_args=verilator_args(incdirs), timescale=("1ns", "1ps"),
-                     log_file=build_dir / "build.log")
-    except (RuntimeError, SystemExit, OSError, ValueError) as exc:
-        print(f"build of nh_top at ZMAX={args.zmax} failed: {exc} (see {build_dir.relative_to(ROOT)}/build.log)")
-        for name in names:
-            outcome.append((name, False, "build failed"))
-        return
-    print(f"build of nh_top at ZMAX={args.zmax}: {time.time() - start:.0f} s")
+def runner(timeout=None):
+    """cocotb's Verilator runner, with a wall-clock limit on each simulator process."""
+    from cocotb_tools.runner import Verilator
 
-    env = {"NH_SEED": str(args.seed), "NH_ONUS": str(args.onus), "NH_NOISY": str(args.noisy),
-           "NH_ZMAX": str(args.zmax), "COCOTB_LOG_LEVEL": os.environ.get("COCOTB_LOG_LEVEL", "INFO")}
+    class Limited(Verilator):
+        def _execute_cmds(self, cmds, cwd, stdout=None):
+            for cmd in cmds:
+                try:
+                    done = subprocess.run(cmd, cwd=cwd, env=self.env, stdout=stdout,
+                                          stderr=None if stdout is None else subprocess.STDOUT, timeout=timeout)
+                except subprocess.TimeoutExpired:
+                    raise TimeoutError(f"stopped after {timeout} s of wall clock") from None
+                if done.returncode:
+                    raise RuntimeError(f"Command failed with return code: {done.returncode}")
 
-    # one simulator process and folder per test, so that tests can run side by side
-    def simulate(name):
-        test_dir = build_dir / f"run_seed{args.seed}" / name
-        test_dir.mkdir(parents=True, exist_ok=True)
-        xml = test_dir / "results.xml"
-        xml.unlink(missing_ok=True)
+    return Limited()
+
+
+def simulate(top, build_dir, test_dir, module, name, seed, plusargs, env, slots, timeout=None):
+    """Run one cocotb test in its own simulator process; returns (passed, message, seconds).
+
+    A run stopped by the wall-clock limit gets the message "time-out".
+    """
+    test_dir = Path(test_dir)
+    test_dir.mkdir(parents=True, exist_ok=True)
+    xml = test_dir / "results.xml"
+    xml.unlink(missing_ok=True)
+    note = ""
+    with slots:
         start = time.time()
-        note = ""
         try:
-            copy.copy(runner).test(test_module=TOP_MODULES, hdl_toplevel="nh_top", testcase=[name],
-                                   seed=args.seed, plusargs=seed_plusargs, extra_env=env,
-                                   build_dir=build_dir, test_dir=test_dir, results_xml=str(xml),
-                                   log_file=test_dir / "sim.log")
+            runner(timeout).test(test_module=module, hdl_toplevel=top, hdl_toplevel_lang="verilog",
+                                 testcase=[name], seed=seed, plusargs=list(plusargs), extra_env=env,
+                                 build_dir=build_dir, test_dir=test_dir, results_xml=str(xml),
+                                 log_file=test_dir / "sim.log")
+        except TimeoutError:
+            return False, "time-out", time.time() - start
         except (RuntimeError, SystemExit) as exc:
             note = f" (simulation ended abnormally: {exc})"
         took = time.time() - start
-        print(f"{name}: {took:.0f} s{note}, log {test_dir.relative_to(ROOT)}/sim.log", flush=True)
-        found = {case: (ok, msg) for case, ok, msg in results(xml)}
-        ok, msg = found.get(name, (False, "no result (simulation crashed or test not found)"))
-        if note:
-            ok, msg = False, (msg + note).strip()
-        return name, ok, msg, took
-
-    start = time.time()
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        done = list(pool.map(simulate, names))
-    total = sum(took for *_, took in done)
-    print(f"simulation of {len(names)} tests: {time.time() - start:.0f} s wall, {total:.0f} s summed "
-          f"over {max(1, args.jobs)} processes")
-    for name, ok, msg, _ in done:
-        outcome.append((name, ok, msg))
+    found = {case: (ok, msg) for case, ok, msg in results(xml)}
+    ok, msg = found.get(name, (False, "no result (simulation crashed or test not found)"))
+    if name not in found:
+        # A bound checker stops the simulator before cocotb writes its results.
+        log = test_dir / "sim.log"
+        fired = [line for line in log.read_text(errors="replace").splitlines()
+                 if "%Error" in line and "Assertion failed" in line] if log.exists() else []
+        if fired:
+            msg = f"bound checker: {fired[0].strip()}"
+    if note:
+        ok, msg = False, (msg + note).strip()
+    return ok, msg, took
 
 
-def run_selfcheck(outcome):
-    from tb import selfcheck
+class Context:
+    """Shared limits of one run: memory for builds, simulator processes, compile jobs."""
 
+    def __init__(self, jobs, build_jobs=None, timeout=None):
+        self.jobs = max(1, jobs)
+        self.build_jobs = build_jobs or self.jobs
+        self.timeout = timeout
+        self.gate = MemoryGate()
+        self.slots = threading.BoundedSemaphore(self.jobs)
+
+    def build(self, top, *args, memory=None, **kwargs):
+        need = memory or BUILD_MEMORY.get(top, 3.0)
+        self.gate.take(need)
+        try:
+            start = time.time()
+            problem, note = build(top, *args, jobs=self.build_jobs, **kwargs)
+            return problem, note, time.time() - start
+        finally:
+            self.gate.give(need)
+
+    def run_tests(self, top, build_dir, run_dir, cases, seed, plusargs, env):
+        """cases: (module, name) pairs, each in its own process; returns {name: (ok, msg, seconds)}."""
+        def one(case):
+            module, name = case
+            return name, simulate(top, build_dir, Path(run_dir) / name, module, name, seed, plusargs, env,
+                                  self.slots, self.timeout)
+
+        with ThreadPoolExecutor(max_workers=max(1, len(cases))) as pool:
+            return dict(pool.map(one, cases))
+
+
+# test groups
+def run_top(names, args, plusargs, ctx, build_dir=None, model=None, memory=None):
+    """Build nh_top and run the named tests; model is (sources, include folders, extra arguments)."""
+    build_dir = Path(build_dir or ROOT / "build" / f"sim_zmax{args.zmax}")
     try:
-        ok = selfcheck.main() == 0
-        outcome.append(("tlm_selfcheck", ok, "" if ok else "TLM self-check failed"))
-    except Exception as exc:  # a crash of the model is a failure, never a skip
-        outcome.append(("tlm_selfcheck", False, f"crashed: {exc!r}"))
+        sources, incdirs, extra = model or (*top_sources(), ())
+    except (OSError, ValueError) as exc:
+        return [(name, False, f"no sources: {exc}") for name in names]
+    problem, note, took = ctx.build("nh_top", sources, incdirs, build_dir, {"ZMAX": args.zmax}, extra=extra,
+                                    memory=memory)
+    if problem:
+        say(f"build of nh_top at ZMAX={args.zmax} failed: {problem}")
+        return [(name, False, "build failed") for name in names]
+    say(f"build of nh_top at ZMAX={args.zmax} in {build_dir.relative_to(ROOT)}: {took:.0f} s ({note})")
+
+    env = {"NH_SEED": str(args.seed), "NH_ONUS": str(args.onus), "NH_NOISY": str(args.noisy),
+           "NH_ZMAX": str(args.zmax), "COCOTB_LOG_LEVEL": os.environ.get("COCOTB_LOG_LEVEL", "INFO")}
+    start = time.time()
+    done = ctx.run_tests("nh_top", build_dir, build_dir / f"run_seed{args.seed}",
+                         [(",".join(TOP_MODULES), name) for name in names], args.seed, plusargs, env)
+    for name in names:
+        say(f"{name}: {done[name][2]:.0f} s, log {build_dir.relative_to(ROOT)}/run_seed{args.seed}/{name}/sim.log")
+    say(f"simulation of {len(names)} top-level tests: {time.time() - start:.0f} s wall, "
+        f"{sum(d[2] for d in done.values()):.0f} s summed")
+    return [(name, done[name][0], done[name][1]) for name in names]
 
 
-def run_co(args, seed_plusargs, outcome):
+def run_selfcheck():
+    path = os.pathsep.join(str(folder) for folder in (DV / "model", DV, DV / "tests"))
+    done = subprocess.run([sys.executable, "-c", "import sys; from tb import selfcheck; sys.exit(selfcheck.main())"],
+                          cwd=DV, env=dict(os.environ, PYTHONPATH=path))
+    return [("tlm_selfcheck", done.returncode == 0, "" if done.returncode == 0 else "TLM self-check failed")]
+
+
+def run_model_tests():
+    done = subprocess.run([sys.executable, "-m", "pytest", "-q", str(DV / "model" / "tests")])
+    return [("model_tests", done.returncode == 0, f"pytest exit {done.returncode}")]
+
+
+def run_co(args, plusargs, ctx):
     import run_co
 
-    ok, msg = run_co.run(ROOT, args.seed, full=args.full, plusargs=seed_plusargs)
-    outcome.append(("co_unit" if not args.full else "co_unit_full", ok, msg))
+    name = "co_unit_full" if args.full else "co_unit"
+    ok, msg = run_co.run(ROOT, args.seed, full=args.full, plusargs=plusargs, ctx=ctx)
+    return [(name, ok, msg)]
 
 
-def run_dc(name, args, seed_plusargs, outcome):
+def run_dc(args, plusargs, ctx):
     import run_dc
 
-    zmax = DC_UNIT_ZMAX[name]
-    ok, msg = run_dc.run(ROOT, args.seed, plusargs=seed_plusargs, zmax=zmax,
-                         build_dir=ROOT / "build" / f"sim_dc_zmax{zmax}")
-    outcome.append((name, ok, msg))
-
-
-def run_model_tests(outcome):
-    done = subprocess.run([sys.executable, "-m", "pytest", "-q", str(DV / "model" / "tests")])
-    outcome.append(("model_tests", done.returncode == 0, f"pytest exit {done.returncode}"))
+    ok, msg = run_dc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
+    return [("dc_unit", ok, msg)]
 
 
 def main():
     args = parse_args()
     names = [n for n in re.split(r"[,\s]+", args.tests) if n] or list(CI_TESTS)
-    seed_plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{max(args.seed, 1)}"]
-    outcome = []
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{max(args.seed, 1)}"]
+    ctx = Context(args.jobs)
+    args.full = args.full or "co_unit_full" in names
+
+    groups = []
     if "tlm_selfcheck" in names:
-        run_selfcheck(outcome)
+        groups.append(run_selfcheck)
     top = [n for n in names if n.startswith("test_")]
     if top:
-        run_top(top, args, seed_plusargs, outcome)
+        groups.append(lambda: run_top(top, args, plusargs, ctx))
     if "co_unit" in names or "co_unit_full" in names:
-        args.full = args.full or "co_unit_full" in names
-        run_co(args, seed_plusargs, outcome)
-    for name in DC_UNIT_ZMAX:
-        if name in names:
-            run_dc(name, args, seed_plusargs, outcome)
+        groups.append(lambda: run_co(args, plusargs, ctx))
+    if "dc_unit" in names:
+        groups.append(lambda: run_dc(args, plusargs, ctx))
     if "model_tests" in names:
-        run_model_tests(outcome)
+        groups.append(run_model_tests)
+
+    start = time.time()
+    outcome = []
+    with ThreadPoolExecutor(max_workers=max(1, len(groups))) as pool:
+        for found in pool.map(lambda group: group(), groups):
+            outcome += found
     unknown = [n for n in names if n not in {o[0] for o in outcome}]
     for name in unknown:
         outcome.append((name, False, "unknown test name"))
@@ -294,7 +399,7 @@ def main():
             print(f"FAIL {name}: {msg}")
     if known:
         print(f"{known} failing tests are listed known issues and do not fail the run")
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed, {time.time() - start:.0f} s with {ctx.jobs} jobs")
     return 1 if failed else 0
 
 

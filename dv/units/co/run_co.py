@@ -1,56 +1,44 @@
 """Build nh_co alone and run its unit tests; the full run measures delineation over 10,000 bursts."""
 
-import time
 from pathlib import Path
 
 SHORT = {"NH_CO_BURSTS": "500", "NH_CO_WINDOWS": "500"}
 FULL = {"NH_CO_BURSTS": "10000", "NH_CO_WINDOWS": "10000"}
+TESTS = ["test_co_rules", "test_co_delineation"]
 
 
 def sources(root):
     from run import expand
 
     rtl = root / "rtl"
-    listed = rtl / "nh_co.f"
-    if listed.exists():
-        return expand(listed, [], [rtl / "include"])
-    files = sorted((rtl / "co").glob("*.v")) + sorted((rtl / "common").glob("*.v"))
-    return files, [rtl / "include"]
+    files, incdirs = expand(rtl / "nh_co.f", [], [rtl / "include"])
+    checker = rtl / "sva" / "nh_co_sva.sv"
+    if checker.exists():
+        files.append(checker)
+    return files, incdirs
 
 
-def run(root, seed, full=False, plusargs=()):
-    from run import make_runner, results, verilator_args
+def run(root, seed, full=False, plusargs=(), ctx=None, build_dir=None):
+    """Build and run each test in its own process; returns (passed, message)."""
+    from run import Context, say
 
+    ctx = ctx or Context(1)
     root = Path(root)
-    build_dir = root / "build" / "sim_co"
-    runner = make_runner()
-    start = time.time()
+    build_dir = Path(build_dir or root / "build" / "sim_co").resolve()
     try:
         files, incdirs = sources(root)
-        build_dir.mkdir(parents=True, exist_ok=True)
-        runner.build(hdl_toplevel="nh_co", build_dir=build_dir, sources=files, parameters={"ZMAX": 64},
-                     build_args=verilator_args(incdirs), timescale=("1ns", "1ps"),
-                     log_file=build_dir / "build.log")
-    except (RuntimeError, SystemExit, OSError, ValueError) as exc:
-        return False, f"build of nh_co failed: {exc}"
-    built = time.time() - start
-    env = dict(FULL if full else SHORT)
-    env["NH_SEED"] = str(seed)
-    test_dir = build_dir / ("run_full" if full else "run")
-    env["NH_CO_REPORT"] = str(test_dir / "delineation.txt")
-    xml = test_dir / "results.xml"
-    start = time.time()
-    try:
-        runner.test(test_module="test_co", hdl_toplevel="nh_co", seed=seed, plusargs=list(plusargs),
-                    extra_env=env, build_dir=build_dir, test_dir=test_dir, results_xml=str(xml),
-                    log_file=test_dir / "sim.log")
-    except (RuntimeError, SystemExit) as exc:
-        return False, f"simulation ended abnormally: {exc}"
-    cases = results(xml)
-    report = test_dir / "delineation.txt"
+    except (OSError, ValueError) as exc:
+        return False, f"no correlator sources: {exc}"
+    problem, note, took = ctx.build("nh_co", files, incdirs, build_dir, {"ZMAX": 64})
+    if problem:
+        return False, f"build of nh_co failed: {problem}"
+    say(f"build of nh_co: {took:.0f} s ({note})")
+
+    run_dir = build_dir / ("run_full" if full else "run")
+    env = dict(FULL if full else SHORT, NH_SEED=str(seed), NH_CO_REPORT=str(run_dir / "delineation.txt"))
+    done = ctx.run_tests("nh_co", build_dir, run_dir, [("test_co", name) for name in TESTS], seed, plusargs, env)
+    report = run_dir / "delineation.txt"
     line = report.read_text().strip() if report.exists() else "no delineation figure"
-    print(f"nh_co: build {built:.0f} s, run {time.time() - start:.0f} s; {line}")
-    bad = [f"{name}: {msg}" for name, ok, msg in cases if not ok]
-    if len(cases) != 2:
-        return False, f"{len(cases)} of 2 unit tests reported"
+    say(f"nh_co: run {max(d[2] for d in done.values()):.0f} s; {line}")
+    bad = [f"{name}: {msg}" for name, (ok, msg, _) in done.items() if not ok]
     return not bad, "; ".join(bad)
