@@ -178,7 +178,10 @@ def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log
     digest = hashlib.sha256(subprocess.run(["verilator", "--version"], capture_output=True,
                                            text=True).stdout.encode())
     digest.update(repr((cmd, make)).encode())
-    cmd[1:1] = ["-j", str(min(jobs, 4))]
+    # One C++ file per class and function group, so that make -j spreads the
+    # decoder over every core; Verilator would otherwise merge them into as
+    # many files as it has threads.
+    cmd[1:1] = ["-j", str(min(jobs, 4)), "--output-groups", "0"]
     make[1:1] = ["-j", str(jobs)]
     for source in sources + [Path(arg) for arg in extra if Path(str(arg)).is_file()]:
         digest.update(Path(source).read_bytes())
@@ -260,8 +263,8 @@ def simulate(top, build_dir, test_dir, module, name, seed, plusargs, env, slots,
         took = time.time() - start
     found = {case: (ok, msg) for case, ok, msg in results(xml)}
     ok, msg = found.get(name, (False, "no result (simulation crashed or test not found)"))
-    if name not in found:
-        # A bound checker stops the simulator before cocotb writes its results.
+    if not ok:
+        # A bound checker stops the simulator, which cocotb reports only as an early end.
         log = test_dir / "sim.log"
         fired = [line for line in log.read_text(errors="replace").splitlines()
                  if "%Error" in line and "Assertion failed" in line] if log.exists() else []

@@ -142,6 +142,7 @@ def main():
                     "old": text.strip(),
                     "new": mutated.strip(),
                     "test": test,
+                    "waiver": "",
                 }
             )
             next_id += 1
@@ -153,7 +154,8 @@ def main():
     with open(TABLE, "a", newline="") as handle:
         if write_header:
             handle.write("# Deliberate test bugs: each row is one planted fault, applied to a copy of the RTL only.\n")
-        writer = csv.DictWriter(handle, fieldnames=["id", "unit", "file", "line", "kind", "old", "new", "test"])
+        writer = csv.DictWriter(handle, lineterminator="\n",
+                                fieldnames=["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"])
         if write_header:
             writer.writeheader()
         writer.writerows(new_rows)

@@ -1,45 +1,45 @@
 #!/usr/bin/env python3
-"""Apply each mutant of dv/mutants/mutants.csv to its own copy of the tree and run its test there."""
+"""Plant each mutant of dv/mutants/mutants.csv in its own copy of the RTL and run its test there."""
 
 import argparse
 import csv
+import hashlib
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
-import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
-from xml.etree import ElementTree
+from types import SimpleNamespace
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+
+import run  # noqa: E402
+import run_co  # noqa: E402
+import run_dc  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 SCRATCH = ROOT / "build" / "mutants"
-VENV = ROOT / "build" / "venv"
-COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
-UNIT_TARGETS = {"co_unit": "test-co", "dc_unit": "test-dc"}
-FLAG_VARIABLES = ("CFLAGS", "CXXFLAGS", "OPT", "OPT_FAST", "OPT_SLOW", "OPT_GLOBAL", "VERILATOR_CFLAGS")
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+UNIT_TESTS = ("co_unit", "dc_unit")
+ZMAX = 64
+PLUSARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 
-BUILD_FAILED = re.compile(r"build of nh_\w+.*failed|: build failed")
-BUILD_LOG_ERROR = re.compile(r"^%Error|: error:|^make(\[\d+\])?: \*\*\* ")
-
-active = set()
-active_lock = threading.Lock()
-stopping = threading.Event()
+# A top-level mutant outside the decoder links the unmutated decoder from a
+# library built once, because the decoder is most of the model's build time.
+LIBRARY = SCRATCH / "lib_nh_dc"
 
 
 def parse_args():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", default="", help="comma-separated units, empty for all")
     parser.add_argument("--ids", default="", help="comma-separated mutant ids, empty for all")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per test run")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per simulator process")
     parser.add_argument("--table", type=Path, default=TABLE)
-    parser.add_argument("--no-baseline", action="store_true",
-                        help="skip the run of each test on the unmutated tree")
     return parser.parse_args()
 
 
@@ -59,318 +59,251 @@ def read_table(path):
     return rows
 
 
-def select(rows, units, ids):
-    problems = []
-    for unit in units:
-        if not any(row["unit"] == unit for row in rows):
-            problems.append(f"no rows for unit {unit}")
-    for name in ids:
-        if not any(row["id"] == name for row in rows):
-            problems.append(f"no row {name}")
-    chosen = [row for row in rows
-              if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
-    if not chosen and not problems:
-        problems.append("no rows selected")
-    return chosen, problems
+# lines and copies
+def locate(row):
+    """Line number of the row's text in the tree, and a note; None when the line is gone."""
+    path = ROOT / row["file"]
+    if not path.is_file():
+        return None, f"{row['file']} is not in the tree"
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    if 1 <= number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number, ""
+    found = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(found) == 1:
+        return found[0], f"moved from line {number} to {found[0]}"
+    if found:
+        return None, f"text is on {len(found)} lines and not on line {number}"
+    return None, "text not found"
 
 
-# copies
-def tree_files():
-    listing = subprocess.run(["git", "-C", str(ROOT), "ls-files", "-co", "--exclude-standard", "-z"],
-                             capture_output=True, check=True).stdout.decode()
-    scratch = SCRATCH.relative_to(ROOT).as_posix() + "/"
-    return [name for name in listing.split("\0") if name and not name.startswith(scratch)]
-
-
-def make_copy(files, folder):
+def plant(row, number, folder):
+    """Copy rtl/ into the folder and replace the row's line there, keeping its indentation."""
     if folder.exists():
         shutil.rmtree(folder)
-    folder.mkdir(parents=True)
-    for name in files:
-        source = ROOT / name
-        target = folder / name
-        if not source.exists() and not source.is_symlink():
-            continue
-        target.parent.mkdir(parents=True, exist_ok=True)
-        if source.is_symlink():
-            os.symlink(os.readlink(source), target)
-        else:
-            shutil.copy2(source, target)
-
-
-def apply_mutant(folder, row):
-    """Plant the row's fault in the copy; returns why it could not be planted, or None."""
-    path = (folder / row["file"]).resolve()
-    if folder.resolve() not in path.parents or not path.is_file():
-        return f"{row['file']} is not in the tree"
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    path = folder / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if not 1 <= number <= len(lines):
-        return f"{row['file']} has {len(lines)} lines"
     line = lines[number - 1]
-    if line.strip() != row["old"]:
-        return f"line {number} reads {line.strip()!r}"
     indent = line[:len(line) - len(line.lstrip())]
-    ending = line[len(line.rstrip("\r\n")):]
-    lines[number - 1] = indent + row["new"] + ending
+    lines[number - 1] = indent + row["new"] + line[len(line.rstrip("\r\n")):]
     path.write_text("".join(lines))
+
+
+# models
+def decoder_files(root):
+    """Sources of the decoder library: the decoder, the code table's rotator and the shared files."""
+    sources, includes = run_dc.file_list(root)
+    return [source for source in sources if source != Path(root).resolve() / "rtl" / "ct" / "nh_ct.v"], includes
+
+
+def build_library(ctx):
+    """The unmutated decoder as a Verilator library, with its own bound checker inside."""
+    sources, includes = decoder_files(ROOT)
+    cmd = ["verilator", "-cc", "--lib-create", "nh_dc", "--top-module", "nh_dc", "-Mdir", str(LIBRARY),
+           "--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", f"-GZMAX={ZMAX}",
+           str(ROOT / "rtl" / "lint" / "nh_waivers.vlt")]
+    cmd += [f"+incdir+{folder}" for folder in includes] + [str(source) for source in sources]
+    make = ["make", "-C", str(LIBRARY), "-f", "Vnh_dc.mk",
+            f"OPT_FAST={run.OPT[0]}", f"OPT_SLOW={run.OPT[1]}", f"OPT_GLOBAL={run.OPT[2]}"]
+
+    # an unchanged library is reused
+    digest = hashlib.sha256(repr((cmd, make)).encode())
+    for source in sources:
+        digest.update(source.read_bytes())
+    for folder in includes:
+        for header in sorted(folder.glob("*.vh")):
+            digest.update(header.read_bytes())
+    cmd[1:1] = ["-j", str(min(ctx.jobs, 4)), "--output-groups", "0"]
+    make[1:1] = ["-j", str(ctx.jobs)]
+    stamp = LIBRARY / "build.stamp"
+    if (LIBRARY / "libnh_dc.a").exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
+        return None
+    LIBRARY.mkdir(parents=True, exist_ok=True)
+    stamp.unlink(missing_ok=True)
+    with open(LIBRARY / "build.log", "w") as log:
+        for step in (cmd, make):
+            log.write("$ " + " ".join(step) + "\n")
+            log.flush()
+            if subprocess.run(step, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT).returncode:
+                return f"{step[0]} failed, see {(LIBRARY / 'build.log').relative_to(ROOT)}"
+    stamp.write_text(digest.hexdigest())
     return None
 
 
-# test commands
-def environment():
-    # Drop -march=native from any inherited flags, because the models must run on every CI host.
-    env = dict(os.environ)
-    for name in FLAG_VARIABLES:
-        if name in env:
-            env[name] = " ".join(flag for flag in env[name].split() if flag != "-march=native")
-    return env
+def in_library(path):
+    """Whether the decoder library was built from this file (or it is a header)."""
+    sources, _ = decoder_files(ROOT)
+    resolved = (ROOT / path).resolve()
+    return resolved in sources or resolved.suffix == ".vh"
 
 
-def test_command(folder, test):
-    """The command that runs a test in the copy, or (None, reason)."""
-    if test.startswith("test_"):
-        return ["make", "test", f"TESTS={test}", f"VENV={VENV}"], ""
-    if test not in UNIT_TARGETS:
-        return None, f"unknown test {test}"
-    target = UNIT_TARGETS[test]
-    probe = subprocess.run(["make", "-n", target, f"VENV={VENV}"], cwd=folder, capture_output=True,
-                           text=True, env=environment())
-    if probe.returncode == 0:
-        return ["make", target, f"VENV={VENV}"], ""
-    if "No rule to make target" in probe.stderr:
-        return None, f"the Makefile has no target {target}"
-    return None, f"make -n {target} failed: {probe.stderr.strip().splitlines()[-1:]}"
+def top_model(root, library):
+    """Sources of nh_top from a tree, with the decoder taken from the library when given."""
+    sources, incdirs = run.top_sources(root)
+    extra = ()
+    if library:
+        root = Path(root).resolve()
+        sources = [source for source in sources
+                   if not source.is_relative_to(root / "rtl" / "dc") and source.name != "nh_dc_sva.sv"]
+        sources.append(LIBRARY / "nh_dc.sv")
+        # The library's wrapper has no parameters, and the library is built at the same ZMAX.
+        extra = ("-Wno-PINNOTFOUND", LIBRARY / "libnh_dc.a")
+    return sources, incdirs, extra
 
 
-def stop(process):
-    for sig in (signal.SIGTERM, signal.SIGKILL):
+def run_tests(tests, root, build_dir, ctx, library):
+    """Build the model of the tests from a tree and run them; returns {test: (outcome, detail)}.
+
+    The tests are all top-level tests or a single unit test.
+    """
+    if tests == ["co_unit"]:
+        found = [("co_unit",) + run_co.run(root, 1, plusargs=PLUSARGS, ctx=ctx, build_dir=build_dir)]
+    elif tests == ["dc_unit"]:
+        found = [("dc_unit",) + run_dc.run(root, 1, plusargs=PLUSARGS, zmax=ZMAX, build_dir=build_dir, ctx=ctx)]
+    elif all(test.startswith("test_") for test in tests):
+        args = SimpleNamespace(zmax=ZMAX, seed=1, onus=32, noisy=4)
         try:
-            os.killpg(process.pid, sig)
-        except ProcessLookupError:
-            return
-        try:
-            process.wait(timeout=10)
-            return
-        except subprocess.TimeoutExpired:
-            pass
-
-
-def run_logged(command, folder, log, timeout):
-    """Run a command in its own process group; returns its exit code, or None on time-out."""
-    log.write(f"$ {' '.join(command)}\n")
-    log.flush()
-    with active_lock:
-        if stopping.is_set():
-            return None
-        process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, env=environment(), start_new_session=True)
-        active.add(process)
-    try:
-        return process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        stop(process)
-        return None
-    finally:
-        with active_lock:
-            active.discard(process)
-
-
-# results
-def test_cases(folder):
-    """(name, passed, message) of every cocotb test case that ran in the copy."""
-    cases = []
-    for xml in sorted((folder / "build").rglob("*.xml")):
-        try:
-            root = ElementTree.parse(xml).getroot()
-        except ElementTree.ParseError:
-            continue
-        for case in root.iter("testcase"):
-            bad = case.find("failure")
-            if bad is None:
-                bad = case.find("error")
-            message = "" if bad is None else (bad.get("message") or bad.text or "failed")
-            cases.append((case.get("name"), bad is None, " ".join(message.split())))
-    return cases
-
-
-def build_errors(folder, output):
-    """Compiler errors in the copy's build logs, then the test runner's own build failures."""
-    errors = []
-    for log in sorted((folder / "build").rglob("build.log")):
-        errors += [line for line in log.read_text(errors="replace").splitlines() if BUILD_LOG_ERROR.search(line)]
-    return errors + [line for line in output.splitlines() if BUILD_FAILED.search(line)]
-
-
-def compiled(folder, path):
-    """Whether a Verilator build in the copy read the given source file."""
-    wanted = os.path.realpath(path)
-    for depend in (folder / "build").rglob("*__ver.d"):
-        if wanted in (os.path.realpath(word) for word in depend.read_text().split()):
-            return True
-    return False
-
-
-def judge(folder, row, code, output):
-    """Outcome and detail of one finished test run."""
-    if code is None:
-        return "time-out", ""
-    errors = build_errors(folder, output)
-    if errors:
-        return "build error", errors[0]
-    cases = test_cases(folder)
-    if not cases:
-        return "no result", f"exit {code} without a test result"
-    if row is not None and not compiled(folder, folder / row["file"]):
-        return "not compiled", f"no build read {row['file']}"
-    failing = [f"{name}: {message}" for name, passed, message in cases if not passed]
-    if failing and code:
-        return "killed", failing[0]
-    if failing:
-        return "known issue", f"exit 0 although {failing[0]}"
-    if code:
-        return "error", f"exit {code} with every test case passing"
-    return "survived", ""
-
-
-def run_one(files, name, row, test, timeout):
-    """Copy the tree, plant the row's fault (no row for a baseline) and run the test."""
-    start = time.time()
-    folder = SCRATCH / name
-    make_copy(files, folder)
-    with open(folder / "mutant.log", "w") as log:
-        if row is not None:
-            log.write(f"mutant {row['id']} ({row['unit']}, {row['kind']}): {row['file']}:{row['line']}\n"
-                      f"  old: {row['old']}\n  new: {row['new']}\n")
-            problem = apply_mutant(folder, row)
-            if problem:
-                log.write(f"line gone: {problem}\n")
-                return "line gone", problem, time.time() - start
+            model = top_model(root, library)
+        except (OSError, ValueError) as exc:
+            return {test: ("no result", f"no sources: {exc}") for test in tests}
+        found = run.run_top(tests, args, PLUSARGS, ctx, build_dir=build_dir, model=model,
+                            memory=1.5 if library else None)
+    else:
+        return {test: ("not run", f"unknown test {test}") for test in tests}
+    outcome = {}
+    for test, ok, msg in found:
+        if ok:
+            outcome[test] = ("passed", "")
+        elif msg == "build failed" or msg.startswith("build of"):
+            outcome[test] = ("build error", msg)
+        elif "time-out" in msg:
+            outcome[test] = ("time-out", msg)
+        elif "no result" in msg or "no sources" in msg:
+            outcome[test] = ("no result", msg)
         else:
-            log.write(f"baseline of {test} on the unmutated tree\n")
-        command, reason = test_command(folder, test)
-        if command is None:
-            log.write(f"not run: {reason}\n")
-            return "not run: no test", reason, time.time() - start
-        code = run_logged(command, folder, log, timeout)
-        if stopping.is_set():
-            log.write("\noutcome: interrupted\n")
-            return "interrupted", "", time.time() - start
-    output = (folder / "mutant.log").read_text(errors="replace")
-    outcome, detail = judge(folder, row, code, output)
-    seconds = time.time() - start
-    with open(folder / "mutant.log", "a") as log:
-        if outcome == "build error":
-            log.write("\nbuild errors:\n" + "\n".join(build_errors(folder, output)[:20]) + "\n")
-        log.write(f"\noutcome: {outcome}{': ' + detail if detail else ''} ({seconds:.0f} s)\n")
-    return outcome, detail, seconds
+            outcome[test] = ("failed", msg)
+    return outcome
 
 
 # report
-def shorten(text, width=70):
+def shorten(text, width=80):
+    text = " ".join(str(text).split())
     return text if len(text) <= width else text[:width - 3] + "..."
 
 
 def print_table(header, lines):
     widths = [max(len(str(line[column])) for line in [header] + lines) for column in range(len(header) - 1)]
     for line in [header] + lines:
-        cells = [str(cell).ljust(width) for cell, width in zip(line, widths)]
-        print("  ".join(cells + [str(line[-1])]).rstrip())
-
-
-def interrupt(number, frame):
-    raise KeyboardInterrupt
+        print("  ".join([str(cell).ljust(width) for cell, width in zip(line, widths)] + [str(line[-1])]).rstrip())
 
 
 def main():
     args = parse_args()
-    signal.signal(signal.SIGINT, interrupt)
-    signal.signal(signal.SIGTERM, interrupt)
-    if not args.table.is_file():
-        print(f"error: {args.table} does not exist")
-        return 1
     try:
-        rows, problems = select(read_table(args.table), words(args.units), words(args.ids))
-    except (ValueError, KeyError) as exc:
+        rows = read_table(args.table)
+    except (OSError, ValueError, KeyError) as exc:
         print(f"error: {exc}")
         return 1
-    for problem in problems:
-        print(f"error: {problem}")
-    if problems:
-        return 1
-    if not (VENV / ".installed").exists():
-        print("error: build/venv is not installed, run make venv first")
+    units, ids = words(args.units), words(args.ids)
+    problems = [f"no rows for unit {unit}" for unit in units if not any(row["unit"] == unit for row in rows)]
+    problems += [f"no row {name}" for name in ids if not any(row["id"] == name for row in rows)]
+    rows = [row for row in rows if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
+    if problems or not rows:
+        for problem in problems or ["no rows selected"]:
+            print(f"error: {problem}")
         return 1
 
-    try:
-        files = tree_files()
-    except (OSError, subprocess.CalledProcessError) as exc:
-        print(f"error: cannot list the tree's files: {exc}")
-        return 1
-    SCRATCH.mkdir(parents=True, exist_ok=True)
-    tests = [] if args.no_baseline else sorted({row["test"] for row in rows})
-    results = {}
-    with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-        pending = {}
-        for test in tests:
-            pending[pool.submit(run_one, files, f"baseline-{test}", None, test, args.timeout)] = ("baseline", test)
-        for row in rows:
-            pending[pool.submit(run_one, files, row["id"], row, row["test"], args.timeout)] = ("mutant", row["id"])
-        try:
-            for future in as_completed(pending):
-                try:
-                    results[pending[future]] = future.result()
-                except (OSError, ValueError, subprocess.SubprocessError) as exc:
-                    results[pending[future]] = ("error", f"runner failed: {exc}", 0.0)
-                kind, name = pending[future]
-                outcome, _, seconds = results[pending[future]]
-                if kind == "baseline":
-                    name, outcome = f"{name} unmutated", "passed" if outcome == "survived" else outcome
-                print(f"{name}: {outcome} ({seconds:.0f} s)", flush=True)
-        except KeyboardInterrupt:
-            for future in pending:
-                future.cancel()
-            with active_lock:
-                stopping.set()
-                for process in list(active):
-                    stop(process)
-            raise
+    # Builds get a share of the cores, so that several mutants build at once.
+    ctx = run.Context(args.jobs, build_jobs=max(1, args.jobs // 4), timeout=args.timeout)
+    start = time.time()
+    places = {row["id"]: locate(row) for row in rows}
+    for row in rows:
+        number, note = places[row["id"]]
+        if note:
+            print(f"{row['id']}: {row['file']} {note if number else 'line gone: ' + note}")
+    live = [row for row in rows if places[row["id"]][0]]
+    with_library = {row["id"]: row["test"].startswith("test_") and not in_library(row["file"]) for row in live}
 
-    # baselines
-    baseline = {}
-    if tests:
-        print()
-        lines = []
-        for test in tests:
-            outcome, detail, seconds = results[("baseline", test)]
-            passed = outcome == "survived"
-            baseline[test] = (passed, outcome, detail)
-            lines.append((test, "passed" if passed else outcome, f"{seconds:.0f}", shorten(detail)))
-        print("Unmutated tree")
-        print_table(("test", "outcome", "seconds", "detail"), lines)
+    library = None
+    if any(with_library.values()):
+        problem = build_library(ctx)
+        print(f"decoder library: {'failed, ' + problem if problem else 'built'} ({time.time() - start:.0f} s)",
+              flush=True)
+        library = None if problem else LIBRARY
+
+    # baselines: the top-level tests share one model per decoder flow
+    groups = {}
+    for row in live:
+        linked = with_library[row["id"]]
+        key = ("top", linked) if row["test"].startswith("test_") else (row["test"], False)
+        groups.setdefault(key, set()).add(row["test"])
+
+    def baseline(key):
+        kind, linked = key
+        tests = sorted(groups[key])
+        if linked and library is None:
+            return {(test, linked): ("no result", "the decoder library did not build") for test in tests}
+        build_dir = {"co_unit": ROOT / "build" / "sim_co", "dc_unit": ROOT / "build" / f"sim_dc_zmax{ZMAX}"}.get(
+            kind, SCRATCH / ("baseline_top_lib" if linked else "baseline_top"))
+        found = run_tests(tests, ROOT, build_dir, ctx, library if linked else None)
+        return {(test, linked): found[test] for test in tests}
+
+    base = {}
+    with ThreadPoolExecutor(max_workers=max(1, len(groups))) as pool:
+        for found in pool.map(baseline, groups):
+            base.update(found)
+    print(f"baselines done ({time.time() - start:.0f} s)", flush=True)
 
     # mutants
+    def mutant(row):
+        folder = SCRATCH / row["id"]
+        key = (row["test"], with_library[row["id"]])
+        if base[key][0] != "passed":
+            return row["id"], ("not counted", f"{row['test']} gives {base[key][0]} unmutated: {base[key][1]}")
+        plant(row, places[row["id"]][0], folder)
+        began = time.time()
+        outcome, detail = run_tests([row["test"]], folder, folder / "sim", ctx, library if key[1] else None)[row["test"]]
+        verdict = {"failed": "killed", "passed": "survived"}.get(outcome, "not counted")
+        print(f"{row['id']}: {verdict} ({time.time() - began:.0f} s)", flush=True)
+        return row["id"], (outcome, detail)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        done = dict(pool.map(mutant, live))
+
     print()
-    print("Mutants (deliberate test bugs, each planted in its own copy under build/mutants)")
+    print("Unmutated tests")
+    print_table(("test", "decoder", "outcome", "detail"),
+                [(test, "library" if linked else "built", outcome, shorten(detail))
+                 for (test, linked), (outcome, detail) in sorted(base.items())])
+    print()
+    print("Mutants (deliberate test bugs, each planted in its own copy of the RTL)")
     lines = []
-    killed = 0
+    counts = {"killed": 0, "survived": 0, "not counted": 0}
+    bad = 0
     for row in rows:
-        outcome, detail, seconds = results[("mutant", row["id"])]
-        passed, base_outcome, _ = baseline.get(row["test"], (True, "", ""))
-        if not passed and outcome not in ("line gone", "not run: no test"):
-            outcome, detail = "not counted", f"{row['test']} gives {base_outcome} unmutated"
-        killed += outcome == "killed"
-        lines.append((row["id"], row["unit"], row["test"], outcome, f"{seconds:.0f}", shorten(detail)))
-    print_table(("id", "unit", "test", "outcome", "seconds", "detail"), lines)
-    if args.no_baseline:
-        print("The tests were not run on the unmutated tree (--no-baseline).")
-    print(f"{killed} passed, {len(rows) - killed} failed")
-    return 0 if killed == len(rows) else 1
+        number, note = places[row["id"]]
+        if number is None:
+            verdict, detail = "not counted", f"line gone: {note}"
+        else:
+            outcome, detail = done[row["id"]]
+            if outcome == "failed":
+                verdict = "killed"
+            elif outcome == "passed":
+                verdict = "survived"
+                detail = f"waived: {row['waiver']}" if row["waiver"] else "no test fails"
+            else:
+                verdict, detail = "not counted", f"{outcome}: {detail}"
+        counts[verdict] += 1
+        bad += verdict == "survived" and not row["waiver"]
+        lines.append((row["id"], row["unit"], f"{row['file']}:{number or row['line']}", row["test"], verdict,
+                      shorten(detail)))
+    print_table(("id", "unit", "line", "test", "outcome", "reason"), lines)
+    print(f"{counts['killed']} killed, {counts['survived']} survived "
+          f"({sum(1 for row in rows if row['waiver'])} waived in the table), {counts['not counted']} not counted, "
+          f"{time.time() - start:.0f} s")
+    return 1 if bad or counts["not counted"] else 0
 
 
 if __name__ == "__main__":
-    try:
-        sys.exit(main())
-    except KeyboardInterrupt:
-        print("interrupted, the running tests were stopped")
-        sys.exit(130)
+    sys.exit(main())

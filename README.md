@@ -69,19 +69,20 @@ make test TESTS=test_noisy_onu ONUS=32 NOISY=4 SEED=3
 ```
 
 The first top-level test of a tree builds the simulation model of `nh_top`,
-which takes about 30 minutes (see Known issues). Later runs reuse it while the
-RTL is unchanged.
+and later runs reuse it while the RTL and the build command are unchanged.
+`make test` builds the top, the correlator unit and the decoder unit side by
+side as far as memory allows, and runs every test in its own simulator
+process, as many at a time as there are cores (`JOBS` overrides this).
 
 | Target | What it runs |
 | --- | --- |
-| `lint` | slang on the whole top and Verilator `-Wall` on every unit and decoder sub-unit, at `ZMAX` 64 and 256 |
-| `test` | TLM self-check, model self-tests, the top-level tests, the correlator unit testbench and the decoder unit testbench at `ZMAX=16` |
-| `mutants` | The mutant rows of the units whose own tests pass |
+| `lint` | Verilator `-Wall` and slang on the whole top with its bound checkers, at `ZMAX` 64 and 256 |
+| `test` | TLM self-check, model self-tests, the top-level tests at `ZMAX=64`, the correlator unit testbench and the decoder unit testbench at `ZMAX=64` |
+| `mutants` | Every row of the mutant table, each built once at `ZMAX=64` (see `dv/mutants/README.rst`) |
 | `elab` | Yosys reads the whole design and fails on latches, loops, undriven and multiply driven nets |
 | `delineation` | Target 4 on the correlator unit, 10,000 bursts and 10,000 noise-only windows |
 | `accuracy` | Target 3 on the reference model |
 | `synth-units` | Each unit and decoder sub-unit at `ZMAX=64` through synthesis and timing at the slow corner |
-| `lint-full` | Verilator on the whole top (over 30 minutes) |
 
 ## Results
 
