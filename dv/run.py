@@ -150,6 +150,24 @@ def available_memory():
     return 4.0
 
 
+def port_config(top, sources, build_dir):
+    """A Verilator configuration that makes the ports of the top module visible to cocotb.
+
+    Only the ports are made public, because every public signal is kept
+    through Verilator's optimisations and the decoder's internal buses would
+    add half again to its C++. The names are taken from the input and output
+    declarations of the top module's file, one per line in this project.
+    """
+    source = next(path for path in sources if Path(path).stem == top)
+    declared = re.compile(r"\s*(?:input|output|inout)\b[^/]*?(\w+)\s*[,;]?\s*(?://.*)?$")
+    names = [found.group(1) for found in map(declared.match, Path(source).read_text().splitlines()) if found]
+    config = Path(build_dir) / "ports.vlt"
+    config.parent.mkdir(parents=True, exist_ok=True)
+    config.write_text("`verilator_config\n" +
+                      "".join(f'public_flat_rw -module "{top}" -var "{name}"\n' for name in names))
+    return config
+
+
 def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log_name="build.log"):
     """Verilate and compile a model for cocotb; returns (error or None, text for the log).
 
@@ -161,7 +179,7 @@ def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log
     libs = cocotb_config.libs_dir
     build_dir = Path(build_dir)
     cmd = ["verilator", "-cc", "--exe", "-Mdir", str(build_dir), "--top-module", top, "--vpi",
-           "--public-depth", "1", "--prefix", "Vtop", "-o", top,
+           "--prefix", "Vtop", "-o", top,
            "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
            "--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "--timescale", "1ns/1ps"]
     cmd += [f"-G{name}={value}" for name, value in params.items()]
@@ -169,6 +187,7 @@ def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log
     if waivers.exists():
         cmd.append(str(waivers))
     cmd += [f"+incdir+{folder}" for folder in incdirs] + [str(arg) for arg in extra]
+    cmd.append(str(port_config(top, sources, build_dir)))
     cmd += [str(cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp")]
     cmd += [str(source) for source in sources]
     make = ["make", "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0",
