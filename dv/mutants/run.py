@@ -214,8 +214,8 @@ def main():
             print(f"error: {problem}")
         return 1
 
-    # Builds get a share of the cores, so that several mutants build at once.
-    ctx = run.Context(args.jobs, build_jobs=max(1, args.jobs // 4), timeout=args.timeout)
+    # Builds get a share of the cores, so that several of them run at once.
+    ctx = run.Context(args.jobs, timeout=args.timeout)
     start = time.time()
     places = {row["id"]: locate(row) for row in rows}
     for row in rows:
@@ -250,12 +250,15 @@ def main():
         return {(test, linked): found[test] for test in tests}
 
     base = {}
+    ctx.build_jobs = max(1, args.jobs // max(1, len(groups)))
     with ThreadPoolExecutor(max_workers=max(1, len(groups))) as pool:
         for found in pool.map(baseline, groups):
             base.update(found)
     print(f"baselines done ({time.time() - start:.0f} s)", flush=True)
 
     # mutants
+    ctx.build_jobs = max(1, args.jobs // 4)
+
     def mutant(row):
         folder = SCRATCH / row["id"]
         key = (row["test"], with_library[row["id"]])
