@@ -260,10 +260,18 @@ bank still holds the previous codeword's messages.
 
 Each of the 64 column slices holds the posteriors of its column for the four
 slots, rotated by the shift of the last row that touched the column, with a
-per-slot record of that rotation. Check-node groups of eight each take all 64
-columns with the row's enable mask. Messages are stored compressed: the two
-offset magnitudes, the index of the first minimum and the signs of the enabled
-edges in column order, with the burst tag for an assertion.
+per-slot record of that rotation. A lifting size below ``ZMAX`` is stored
+Z-periodic: load writes each column's ``Z`` values ``ZMAX / Z`` times over, so
+a rotation by any amount is a plain ``ZMAX``-entry barrel shift (one 2:1 stage
+per shift bit) that needs no knowledge of ``Z``, and the replicas stay equal
+through every row. The check nodes at and above ``Z`` compute the same messages
+as their originals, and the ``Z`` mask keeps them out of the parity and the
+sign-change checks. Unload reads the first ``Z`` entries.
+
+Check-node groups of eight each take all 64 columns with the row's enable
+mask. Messages are stored compressed: the two offset magnitudes, the index of
+the first minimum and the signs of the enabled edges in column order, with the
+burst tag for an assertion.
 
 Iteration scheduler
 -------------------
@@ -285,10 +293,14 @@ that correction a second and third clean codeword would be stopped during the
 20 cycles in which the first stop has not yet lowered the level.
 
 The deficit round robin keeps, for each ONU with a slot past the floor, a
-deficit in iterations. A request wins if its ONU's deficit is above 0, or if no
-other asking ONU has any deficit left, in which case all of them are first
-refilled by ``SC_QUANTUM``. A grant takes 1 from the deficit, and an ONU's deficit
-is dropped once it has no slot past the floor. The soft and high marks use the
+deficit in iterations. A request wins if its ONU's deficit is above 0, or if
+no other asking ONU has any deficit left, in which case all of them are first
+refilled by ``SC_QUANTUM``. The first request of an ONU that has no deficit
+entry also starts a new round: it wins, takes ``SC_QUANTUM`` and every other
+asking ONU is refilled to ``SC_QUANTUM``, so a newcomer never stops a codeword
+of an ONU that was already asking. A grant takes 1 from the deficit, and an ONU's
+deficit is dropped once it has no slot past the floor. A refused request stops
+its codeword at that boundary. The soft and high marks use the
 ingest level of the previous cycle. A slot counts as loading for 20 cycles
 after its load command.
 

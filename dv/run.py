@@ -40,7 +40,7 @@ CI_TESTS = [
 ]
 
 # top-level test modules, each in dv/tests; test names are unique across them
-TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review")
+TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs")
                if (DV / "tests" / f"{m}.py").exists()]
 
 # Peak memory of one Verilator build and compile, in GB, used to decide how
