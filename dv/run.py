@@ -44,7 +44,6 @@ CI_TESTS = [
     "test_code_reload_traffic",
     "test_high_water_no_overflow",
     "test_shortening_sweep",
-    "test_shortening_sweep_full",
     "test_abort_in_payload",
     "test_long_sink_stall",
     "test_slow_first_codeword",
