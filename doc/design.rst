@@ -492,9 +492,9 @@ its codeword at that boundary. The soft and high marks use the
 ingest level of the previous cycle. A slot counts as loading for 20 cycles
 after its load command.
 
-The decoder delivers one floor codeword per 101 cycles at the 12-row code and
-``ZMAX=256`` (four slots of 8 iterations of 48 cycles plus about 20 cycles of
-turnaround). Codewords that arrive faster are stopped below the floor by the
+The decoder delivers one floor codeword per 102 cycles at the 12-row code and
+``ZMAX=256`` (four slots of 8 iterations of 48 cycles plus about 24 cycles of
+turnaround, against 101 and 20 in the plan). Codewords that arrive faster are stopped below the floor by the
 high-water mark, so the line never overflows.
 
 Reorder and delivery

@@ -57,6 +57,7 @@ CI_TESTS = [
     "test_counter_meets_apb",
     "co_unit",
     "dc_unit",
+    "dc_turnaround",
     "model_tests",
 ]
 
@@ -393,11 +394,19 @@ def run_co(args, plusargs, ctx):
     return [(name, ok, msg)]
 
 
-def run_dc(args, plusargs, ctx):
+def run_dc(names, args, plusargs, ctx):
     import run_dc
 
-    ok, msg = run_dc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
-    return [("dc_unit", ok, msg)]
+    # the turnaround measurement is its own entry, so that its known miss does
+    # not hide the other decoder unit tests
+    found = []
+    if "dc_unit" in names:
+        ok, msg = run_dc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
+        found.append(("dc_unit", ok, msg))
+    if "dc_turnaround" in names:
+        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround"], plusargs=plusargs, ctx=ctx)
+        found.append(("dc_turnaround", ok, msg))
+    return found
 
 
 def main():
@@ -415,8 +424,8 @@ def main():
         groups.append(lambda: run_top(top, args, plusargs, ctx))
     if "co_unit" in names or "co_unit_full" in names:
         groups.append(lambda: run_co(args, plusargs, ctx))
-    if "dc_unit" in names:
-        groups.append(lambda: run_dc(args, plusargs, ctx))
+    if "dc_unit" in names or "dc_turnaround" in names:
+        groups.append(lambda: run_dc(names, args, plusargs, ctx))
     if "model_tests" in names:
         groups.append(run_model_tests)
 
