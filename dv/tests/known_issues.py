@@ -1,10 +1,6 @@
 """Tests that fail against the current design, each with its reason. They run but do not fail the run."""
 
 KNOWN_ISSUES = {
-    "test_shortening_sweep": "ingest aborts trains of the shortest codewords (144 and 151 bits) of four- and "
-                             "seven-row codes at Z = 16 and 32 on overflow with free slots, when input word "
-                             "after input word finishes two or three RAM words",
-    "test_shortening_sweep_full": "the same ingest overflow with free slots as test_shortening_sweep",
     "test_high_water_no_overflow": "forced stops do not keep ingest from overflowing when two-codeword bursts of "
                                    "987-bit codewords (Z = 16) bring one codeword every 30 cycles, and the "
                                    "specification does not state the codeword rate up to which they do",

@@ -171,6 +171,7 @@ module nh_dc #(
   wire ul_push_aborted;
   wire [SETTLE_W-1:0] ul_push_settle;
   wire [DEC_SLOTS-1:0] ul_queued;
+  wire ul_crowded;
   wire [DSLOT_W-1:0] ul_slot;
   wire ul_reading;
   wire [IWORD_W:0] ul_word;
@@ -223,6 +224,7 @@ module nh_dc #(
       .ul_push_aborted (ul_push_aborted),
       .ul_push_settle  (ul_push_settle),
       .ul_queued       (ul_queued),
+      .ul_crowded      (ul_crowded),
       .ul_reading      (ul_reading),
       .ul_slot         (ul_slot),
       .p2_read         (p2_read),
@@ -438,6 +440,7 @@ module nh_dc #(
       .ul_push_settle      (ul_push_settle),
       .gs_tag_aborted      (gs_tag_aborted),
       .ul_queued           (ul_queued),
+      .ul_crowded          (ul_crowded),
       .ul_slot             (ul_slot),
       .ul_reading          (ul_reading),
       .ul_word             (ul_word),

@@ -50,6 +50,7 @@ module nh_dc_ctl #(
     ul_push_aborted,
     ul_push_settle,
     ul_queued,
+    ul_crowded,
     ul_reading,
     ul_slot,
     p2_read,
@@ -143,6 +144,7 @@ module nh_dc_ctl #(
   output wire ul_push_aborted;
   output wire [SETTLE_W-1:0] ul_push_settle;
   input wire [DEC_SLOTS-1:0] ul_queued;
+  input wire ul_crowded;
   input wire ul_reading;
   input wire [DSLOT_W-1:0] ul_slot;
 
@@ -232,7 +234,8 @@ module nh_dc_ctl #(
   wire stop_push = dec_stop && (st_q[dec_slot] == ST_RUN) && !abt_q[dec_slot];
 
   for (c = 0; c < DEC_SLOTS; c = c + 1) begin : g_free
-    assign dc_sc_slot_free[c] = (st_q[c] == ST_IDLE) || (stop_push && (dec_slot == c));
+    assign dc_sc_slot_free[c] = !ul_crowded &&
+        ((st_q[c] == ST_IDLE) || (stop_push && (dec_slot == c)));
   end
 
   // slots whose previous codeword unload has still to read

@@ -25,6 +25,7 @@ module nh_dc_unload #(
     ul_push_settle,
     gs_tag_aborted,
     ul_queued,
+    ul_crowded,
     ul_slot,
     ul_reading,
     ul_word,
@@ -80,6 +81,7 @@ module nh_dc_unload #(
   input wire [BT_DEPTH-1:0] gs_tag_aborted;
 
   output wire [DEC_SLOTS-1:0] ul_queued;
+  output wire ul_crowded;
   output wire [DSLOT_W-1:0] ul_slot;
   output wire ul_reading;
   output wire [IWORD_W:0] ul_word;
@@ -102,18 +104,26 @@ module nh_dc_unload #(
   genvar s;
   genvar j;
 
-  // finished slots in order, one entry per decoder slot at most
+  // finished codewords in order
+  // An aborted codeword frees its slot at once, so a slot can queue several
+  // entries behind a long unload. Control offers no slot while DEC_SLOTS
+  // entries wait, and at most one push per slot can follow, so twice that
+  // depth never fills.
+  localparam REQ_DEPTH = 2 * DEC_SLOTS;
+  localparam REQ_LEVEL_W = $clog2(REQ_DEPTH) + 1;
+  localparam [REQ_LEVEL_W-1:0] CROWDED = DEC_SLOTS;
+
   wire [REQ_W-1:0] req_head;
   wire req_empty;
   wire req_full;
-  wire [2:0] req_level;
+  wire [REQ_LEVEL_W-1:0] req_level;
   reg busy_q;
 
   wire req_pop = !busy_q && !req_empty;
 
   nh_fifo #(
       .WIDTH(REQ_W),
-      .DEPTH(DEC_SLOTS)
+      .DEPTH(REQ_DEPTH)
   ) u_req (
       .clk(clk),
       .rst_n(rst_n),
@@ -173,12 +183,13 @@ module nh_dc_unload #(
           settle_q[k] <= settle_q[k] - 1'b1;
         end
       end
-      if (req_pop) queued_q[head_slot] <= 1'b0;
+      if (req_pop && !head_aborted) queued_q[head_slot] <= 1'b0;
       if (ul_push_valid && !ul_push_aborted) queued_q[ul_push_slot] <= 1'b1;
     end
   end
 
-  assign ul_queued = queued_q;
+  assign ul_queued  = queued_q;
+  assign ul_crowded = req_level >= CROWDED;
 
   // first word read after the wait, negative while the slot settles
   wire [SETTLE_W-1:0] head_settle = settle_q[head_slot];
@@ -209,8 +220,7 @@ module nh_dc_unload #(
   wire [IWORD_W:0] head_words = head_end[WORD_LOG+:IWORD_W+1];
   wire [IWORD_W:0] head_last = head_words - 1'b1;
 
-  // one entry per decoder slot at most, so the queue never fills
-  wire unused_req = req_full || (|req_level) || head_last[IWORD_W] || (|head_end[WORD_LOG-1:0]) ||
+  wire unused_req = req_full || head_last[IWORD_W] || (|head_end[WORD_LOG-1:0]) ||
       (|head_end[CW_W:WORD_LOG+IWORD_W+1]);
 
   wire abort_now = abort_q || gs_tag_aborted[tag_q];

@@ -125,8 +125,8 @@ module nh_dc_sva #(
       row_gap_q   <= 4'd0;
     end else begin
       for (int m = 0; m < DEC_SLOTS; m = m + 1) begin
-        if (sc_dc_load_valid && (sc_dc_load_dslot == m)) loaded_q[m] <= {NB_MAX{1'b0}};
-        else if (ld_slot == m) loaded_q[m] <= loaded_q[m] | ld_we;
+        if (sc_dc_load_valid && (sc_dc_load_dslot == m[DSLOT_W-1:0])) loaded_q[m] <= {NB_MAX{1'b0}};
+        else if (ld_slot == m[DSLOT_W-1:0]) loaded_q[m] <= loaded_q[m] | ld_we;
       end
       row_valid_q <= {row_valid_q[2:0], p1_valid};
       row_gap_q   <= {row_gap_q[2:0], |(p1_en & ~loaded_q[p1_slot])};
