@@ -98,16 +98,31 @@ mutants: $(VENV_STAMP)
 	$(VENV)/bin/python dv/mutants/run.py --units $(MUTANT_UNITS) --jobs 2
 
 # synthesis
-# make synth takes the full-size design through the OpenROAD flow in
-# FLOW_HOME. SYN_DESIGN and SYN_ZMAX select a unit or decoder sub-unit, and
-# synth-units runs them all at ZMAX=64, one after the other to bound memory.
-SYN_DESIGN ?= nh_top
-SYN_ZMAX ?= 256
-SYN_UNITS := nh_gs nh_co nh_ig nh_ct nh_sc nh_ro nh_rg nh_dc_col nh_dc_cng nh_dc_msg
+# make synth maps every distinct module of the full-size design once: the
+# units and the decoder's sub-units on their own, then the decoder and the top
+# with those as black boxes, timed in OpenSTA through models written from the
+# unit netlists. synth-units maps the units and sub-units at ZMAX=64. Two flow
+# jobs run at a time to bound memory, the largest first.
+SYN_ZMAX := 256
+SYN_UNIT_ZMAX := 64
+SYN_JOBS ?= 2
+SYN_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
+SYN_UNITS := nh_ig nh_co nh_gs nh_ro nh_rg nh_ct nh_sc
 SYN_WORK := $(abspath $(BUILD)/syn)
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(SYN_WORK)
-SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(1)_z$(2)/base
+  WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(1) ZMAX=$(2)
+SYN_STA = $(call SYN_FLOW,$(1),$(2)) run RUN_SCRIPT=$(abspath syn/nh_sta.tcl) \
+  OPENROAD_EXE=$$(command -v sta) RUN_LOG_NAME_STEM=1_3_sta NH_STA_STEP="$(3)"
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(1)_z$(2)/base
+SYN_REPORTS = $(foreach design,$(1),$(SYN_WORK)/reports/asap7/$(design)_z$(2)/base)
+SYN_MODEL = $(SYN_WORK)/models/$(1)_z$(2)_WC.lib
+
+# one target per design and ZMAX, such as syn-unit-nh_dc_col-256, and each
+# step only where its output is older than the netlist
+syn_design = $(word 1,$(subst -, ,$*))
+syn_zmax = $(word 2,$(subst -, ,$*))
+syn_netlist = $(call SYN_RESULTS,$(1),$(2))/1_2_yosys.v
+syn_stale = test $(1) -nt $(call syn_netlist,$(2),$(3)) ||
 
 .PHONY: test-co test-dc accuracy delineation mutants synth synth-units syn-flow-home
 
@@ -115,15 +130,35 @@ syn-flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "error: FLOW_HOME does not point at the OpenROAD flow" >&2; exit 1; }
 
-synth: syn-flow-home
-	$(SYN_FLOW) DESIGN_NAME=$(SYN_DESIGN) ZMAX=$(SYN_ZMAX) synth synth-report
-	$(PYTHON) syn/nh_report.py $(call SYN_REPORTS,$(SYN_DESIGN),$(SYN_ZMAX))
+syn-unit-%: syn-flow-home
+	$(call SYN_FLOW,$(syn_design),$(syn_zmax)) synth
+	$(call syn_stale,$(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt,$(syn_design),$(syn_zmax)) \
+	  $(call SYN_FLOW,$(syn_design),$(syn_zmax)) synth-report
 
-synth-units: syn-flow-home
-	set -e; for unit in $(SYN_UNITS); do \
-	  $(SYN_FLOW) DESIGN_NAME=$$unit ZMAX=64 synth synth-report; \
-	done
-	$(PYTHON) syn/nh_report.py $(foreach unit,$(SYN_UNITS),$(call SYN_REPORTS,$(unit),64))
+syn-model-%: syn-unit-%
+	$(call syn_stale,$(call SYN_MODEL,$(syn_design),$(syn_zmax)),$(syn_design),$(syn_zmax)) \
+	  $(call SYN_STA,$(syn_design),$(syn_zmax),model)
+
+syn-nh_dc-%: $(foreach part,$(SYN_DC_PARTS),syn-model-$(part)-%)
+	$(call SYN_FLOW,nh_dc,$*) $(call syn_netlist,nh_dc,$*)
+	$(call syn_stale,$(call SYN_MODEL,nh_dc,$*),nh_dc,$*) $(call SYN_STA,nh_dc,$*,report model)
+
+syn-nh_top-%: $(foreach unit,$(SYN_UNITS),syn-model-$(unit)-%) syn-nh_dc-%
+	$(call SYN_FLOW,nh_top,$*) $(call syn_netlist,nh_top,$*)
+	$(call syn_stale,$(call SYN_REPORTS,nh_top,$*)/1_Post_synthesis.rpt,nh_top,$*) \
+	  $(call SYN_STA,nh_top,$*,report)
+
+# Every design is attempted before the report, which fails on any missing one
+synth:
+	$(MAKE) -k -j$(SYN_JOBS) syn-nh_top-$(SYN_ZMAX); status=$$?; \
+	$(PYTHON) syn/nh_report.py --top nh_top \
+	  $(call SYN_REPORTS,nh_top nh_dc $(SYN_DC_PARTS) $(SYN_UNITS),$(SYN_ZMAX)) && exit $$status
+
+synth-units:
+	$(MAKE) -k -j$(SYN_JOBS) $(foreach unit,$(SYN_DC_PARTS) $(SYN_UNITS),syn-unit-$(unit)-$(SYN_UNIT_ZMAX)); \
+	status=$$?; \
+	$(PYTHON) syn/nh_report.py $(call SYN_REPORTS,$(SYN_DC_PARTS) $(SYN_UNITS),$(SYN_UNIT_ZMAX)) && \
+	  exit $$status
 
 # Python environment
 venv: $(VENV_STAMP)

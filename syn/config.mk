@@ -25,6 +25,9 @@ NH_COMMON := $(filter $(NH_RTL)/common/%,$(abspath $(addprefix $(NH_RTL)/,$(NH_C
 
 ifeq ($(DESIGN_NAME),nh_top)
   NH_SOURCES := $(call nh_list,$(NH_RTL)/nh_top.f)
+else ifeq ($(NH_UNIT),dc)
+  # the column slices take their rotator from the code table unit
+  NH_SOURCES := $(NH_COMMON) $(call nh_list,$(NH_RTL)/nh_dc.f) $(call nh_list,$(NH_RTL)/nh_ct.f)
 else ifneq ($(wildcard $(NH_RTL)/nh_$(NH_UNIT).f),)
   NH_SOURCES := $(NH_COMMON) $(call nh_list,$(NH_RTL)/nh_$(NH_UNIT).f)
 else
@@ -53,19 +56,38 @@ export SYNTH_HIERARCHICAL = 1
 # as plain gates.
 export ADDER_MAP_FILE =
 
+# memory macros
+NH_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46
+NH_MACRO_LIBS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export ADDITIONAL_LEFS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# black boxes
+# The decoder takes its sub-units, and the top its units, as black boxes timed
+# through models written from their own netlists at the same ZMAX. The slow
+# corner models go in ADDITIONAL_LIBS, so synthesis sees them as cells.
+NH_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_msg nh_dc_ctl nh_dc_load nh_dc_unload
+NH_TOP_UNITS := nh_gs nh_co nh_ig nh_dc nh_ct nh_sc nh_ro nh_rg
+
+ifeq ($(DESIGN_NAME),nh_dc)
+  NH_BLACKBOXES := $(NH_DC_PARTS)
+else ifeq ($(DESIGN_NAME),nh_top)
+  NH_BLACKBOXES := $(NH_TOP_UNITS)
+endif
+
+export NH_MODEL_DIR = $(WORK_HOME)/models
+nh_models = $(foreach unit,$(NH_BLACKBOXES),$(NH_MODEL_DIR)/$(unit)_z$(ZMAX)_$(1).lib)
+
+export SYNTH_BLACKBOXES = $(NH_BLACKBOXES)
+export ADDITIONAL_LIBS = $(NH_MACRO_LIBS) $(call nh_models,WC)
+
 # corners
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-# memory macros
-NH_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46
-
-export ADDITIONAL_LEFS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(NH_MACRO_LIBS) $(call nh_models,WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(NH_MACRO_LIBS) $(call nh_models,BC)
 
 # floorplan
 export CORE_UTILIZATION ?= 40

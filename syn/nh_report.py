@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Print cell, flop and setup figures from the flow's synthesis reports."""
+"""Print cell, flop, macro and setup figures from the flow's synthesis reports."""
 
 import argparse
 import re
@@ -10,8 +10,9 @@ STAT = "synth_stat.txt"
 TIMING = "1_Post_synthesis.rpt"
 
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
-LATCH = re.compile(r"^(DHL|DLL)")
 MACRO = re.compile(r"^fake")
+STDCELL = re.compile(r"_ASAP7_")
+COUNT = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)$")
 
 
 class ReportError(Exception):
@@ -35,22 +36,35 @@ def stat_section(text, path):
     raise ReportError(f"{path}: no design hierarchy section")
 
 
-def cell_figures(path):
-    body = stat_section(read(path), path)
-    leaves = re.findall(r"^\s*(\d+)\s+\S+\s+(\S+_ASAP7\S*|fake\S+)$", body, flags=re.M)
-    if not leaves:
-        raise ReportError(f"{path}: no cell list")
+def cell_figures(path, designs):
+    # The cell list runs from the cells total to the submodules or a blank line
+    lines = stat_section(read(path), path).splitlines()
+    starts = [n for n, line in enumerate(lines) if re.match(r"^\s+\d+\s+\S+\s+cells$", line)]
+    if len(starts) != 1:
+        raise ReportError(f"{path}: no cell count")
+    total = int(lines[starts[0]].split()[0])
 
-    # Kept submodules are not cells, so the leaf cells are summed
-    figures = {"cells": 0, "flops": 0, "latches": 0, "macros": 0}
-    for count, name in leaves:
-        figures["cells"] += int(count)
+    figures = {"cells": 0, "flops": 0, "macros": 0, "boxes": {}}
+    for line in lines[starts[0] + 1:]:
+        if not line.strip() or re.match(r"^\s+\d+\s+\S+\s+submodules$", line):
+            break
+        found = COUNT.match(line)
+        if not found:
+            raise ReportError(f"{path}: unparsed line '{line.strip()}'")
+        count, name = int(found.group(1)), found.group(3)
+        if name in designs:
+            figures["boxes"][name] = count
+            continue
+        if not (STDCELL.search(name) or MACRO.match(name)):
+            raise ReportError(f"{path}: unmapped cell {name}")
+        figures["cells"] += count
         if FLOP.match(name):
-            figures["flops"] += int(count)
-        elif LATCH.match(name):
-            figures["latches"] += int(count)
+            figures["flops"] += count
         elif MACRO.match(name):
-            figures["macros"] += int(count)
+            figures["macros"] += count
+
+    if figures["cells"] + sum(figures["boxes"].values()) != total:
+        raise ReportError(f"{path}: cell list does not add up to {total}")
     return figures
 
 
@@ -66,72 +80,83 @@ def section(sections, key, path):
     raise ReportError(f"{path}: section '{key}' missing")
 
 
-def number(pattern, body, path, what):
-    found = re.search(pattern, body, flags=re.M)
-    if not found:
-        raise ReportError(f"{path}: no {what}")
-    return float(found.group(1))
-
-
-def worst_path(body, path):
-    start = re.search(r"^Startpoint: (\S+)\s+\((.+)\)", body, flags=re.M)
+def worst_path(path):
+    body = section(timing_sections(read(path)), "report_checks -path_delay max", path)
+    start = re.search(r"^Startpoint: (\S+)", body, flags=re.M)
     end = re.search(r"^Endpoint: (\S+)", body, flags=re.M)
-    corner = re.search(r"^Corner: (\S+)", body, flags=re.M)
+    corner = re.search(r"^(?:Corner|Scene): (\S+)", body, flags=re.M)
     slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", body, flags=re.M)
     if not (start and end and corner and slack):
         raise ReportError(f"{path}: setup path not parsed")
     if corner.group(1) != "WC":
-        raise ReportError(f"{path}: setup path timed at corner {corner.group(1)}, not WC")
-
-    # Depth counts the driving pins along the path, less the launching flop
-    arrival = body.split("data arrival time")[0]
-    drivers = re.findall(r"^\s+\d+\s+[\d.]+\s+[\d.]+\s+[\d.]+\s+[\d.]+ [\^v] \S+ \((\S+)\)$",
-                         arrival, flags=re.M)
-    depth = len([cell for cell in drivers if cell != "in"])
-    if "flip-flop" in start.group(2) or "latch" in start.group(2):
-        depth -= 1
-    return {
-        "start": start.group(1),
-        "end": end.group(1),
-        "slack": float(slack.group(1)),
-        "depth": depth,
-    }
+        raise ReportError(f"{path}: worst setup path at corner {corner.group(1)}, not WC")
+    return {"start": start.group(1), "end": end.group(1), "slack": float(slack.group(1))}
 
 
-def timing_figures(path):
-    sections = timing_sections(read(path))
-    figures = {
-        "tns": number(r"^tns max (-?[\d.]+)", section(sections, "report_tns", path), path, "tns"),
-        "wns": number(r"^wns max (-?[\d.]+)", section(sections, "report_wns", path), path, "wns"),
-    }
-    figures.update(worst_path(section(sections, "report_checks -path_delay max", path), path))
-    return figures
+def instances(rows, top, path):
+    # A black box count in a design's netlist multiplies the instances of that design
+    counts = {top: 1}
+    pending = [top]
+    while pending:
+        parent = pending.pop()
+        for child, count in rows[parent]["boxes"].items():
+            if child not in rows:
+                raise ReportError(f"{path}: no report for black box {child}")
+            counts[child] = counts.get(child, 0) + count * counts[parent]
+            pending.append(child)
+    missing = sorted(set(rows) - set(counts))
+    if missing:
+        raise ReportError(f"{path}: not instanced under {top}: {', '.join(missing)}")
+    return counts
+
+
+def subtree(rows, counts, design, key):
+    return rows[design][key] + sum(count * subtree(rows, counts, child, key)
+                                   for child, count in rows[design]["boxes"].items())
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", nargs="+", type=Path,
-                        help="flow report directory of one design")
+                        help="flow report directory of one design, named DESIGN_zZMAX")
+    parser.add_argument("--top", help="design whose black boxes give the instance counts")
     args = parser.parse_args()
 
-    rows = []
+    names = {directory: directory.parent.name.rsplit("_z", 1)[0] for directory in args.reports}
+    designs = set(names.values())
+    rows = {}
     failed = False
-    for directory in args.reports:
+    for directory, name in names.items():
         try:
-            figures = cell_figures(directory / STAT)
-            figures.update(timing_figures(directory / TIMING))
+            rows[name] = cell_figures(directory / STAT, designs)
+            rows[name].update(worst_path(directory / TIMING))
         except ReportError as error:
             print(f"error: {error}", file=sys.stderr)
             failed = True
-            continue
-        rows.append((directory.parent.name, figures))
 
-    print(f"{'design':<22} {'cells':>9} {'flops':>8} {'latches':>7} {'macros':>6} "
-          f"{'wns ps':>9} {'tns ps':>11} {'depth':>5}  worst setup path (slack ps)")
-    for name, row in rows:
-        print(f"{name:<22} {row['cells']:>9} {row['flops']:>8} {row['latches']:>7} "
-              f"{row['macros']:>6} {row['wns']:>9.1f} {row['tns']:>11.1f} {row['depth']:>5}  "
-              f"{row['start']} -> {row['end']} ({row['slack']:.1f})")
+    counts = {}
+    if args.top and not failed:
+        try:
+            counts = instances(rows, args.top, args.reports[0])
+        except ReportError as error:
+            print(f"error: {error}", file=sys.stderr)
+            failed = True
+
+    print(f"{'design':<14} {'instances':>9} {'cells':>9} {'cells x inst':>12} {'flops':>8} "
+          f"{'macros':>6} {'WC slack ps':>11}  worst setup path")
+    for name, row in rows.items():
+        count = counts.get(name)
+        print(f"{name:<14} {count if count else '-':>9} {row['cells']:>9} "
+              f"{row['cells'] * count if count else '-':>12} {row['flops']:>8} "
+              f"{row['macros']:>6} {row['slack']:>11.1f}  {row['start']} -> {row['end']}")
+
+    # totals of every design that holds black boxes, its own logic included
+    for name in rows:
+        if counts and rows[name]["boxes"]:
+            print(f"{'total ' + name:<14} {'':>9} {'':>9} "
+                  f"{subtree(rows, counts, name, 'cells'):>12} "
+                  f"{subtree(rows, counts, name, 'flops'):>8} "
+                  f"{subtree(rows, counts, name, 'macros'):>6}")
     return 1 if failed else 0
 
 
