@@ -117,8 +117,9 @@ SYN_RESULTS = $(SYN_WORK)/results/asap7/$(1)_z$(2)/base
 SYN_REPORTS = $(foreach design,$(1),$(SYN_WORK)/reports/asap7/$(design)_z$(2)/base)
 SYN_MODEL = $(SYN_WORK)/models/$(1)_z$(2)_WC.lib
 
-# one target per design and ZMAX, such as syn-unit-nh_dc_col-256, and each
-# step only where its output is older than the netlist
+# one target per design and ZMAX, such as syn-unit-nh_dc_col-256. A unit's
+# report and model are redone only where they are older than its netlist, and
+# the decoder and top are always timed again over the current models.
 syn_design = $(word 1,$(subst -, ,$*))
 syn_zmax = $(word 2,$(subst -, ,$*))
 syn_netlist = $(call SYN_RESULTS,$(1),$(2))/1_2_yosys.v
@@ -141,12 +142,11 @@ syn-model-%: syn-unit-%
 
 syn-nh_dc-%: $(foreach part,$(SYN_DC_PARTS),syn-model-$(part)-%)
 	$(call SYN_FLOW,nh_dc,$*) $(call syn_netlist,nh_dc,$*)
-	$(call syn_stale,$(call SYN_MODEL,nh_dc,$*),nh_dc,$*) $(call SYN_STA,nh_dc,$*,report model)
+	$(call SYN_STA,nh_dc,$*,report model)
 
 syn-nh_top-%: $(foreach unit,$(SYN_UNITS),syn-model-$(unit)-%) syn-nh_dc-%
 	$(call SYN_FLOW,nh_top,$*) $(call syn_netlist,nh_top,$*)
-	$(call syn_stale,$(call SYN_REPORTS,nh_top,$*)/1_Post_synthesis.rpt,nh_top,$*) \
-	  $(call SYN_STA,nh_top,$*,report)
+	$(call SYN_STA,nh_top,$*,report)
 
 # Every design is attempted before the report, which fails on any missing one
 synth:

@@ -66,8 +66,10 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # black boxes
 # The decoder takes its sub-units, and the top its units, as black boxes timed
-# through models written from their own netlists at the same ZMAX. The slow
-# corner models go in ADDITIONAL_LIBS, so synthesis sees them as cells.
+# through models written from their own netlists at the same ZMAX. Only timing
+# reads the models. Synthesis keeps the black boxes from the front end,
+# because slang hands each one the parameters of its RTL and a Liberty cell
+# has none.
 NH_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_msg nh_dc_ctl nh_dc_load nh_dc_unload
 NH_TOP_UNITS := nh_gs nh_co nh_ig nh_dc nh_ct nh_sc nh_ro nh_rg
 
@@ -81,7 +83,7 @@ export NH_MODEL_DIR = $(WORK_HOME)/models
 nh_models = $(foreach unit,$(NH_BLACKBOXES),$(NH_MODEL_DIR)/$(unit)_z$(ZMAX)_$(1).lib)
 
 export SYNTH_BLACKBOXES = $(NH_BLACKBOXES)
-export ADDITIONAL_LIBS = $(NH_MACRO_LIBS) $(call nh_models,WC)
+export ADDITIONAL_LIBS = $(NH_MACRO_LIBS)
 
 # corners
 export CORNER = WC
