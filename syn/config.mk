@@ -47,23 +47,6 @@ export VERILOG_INCLUDE_DIRS = $(NH_RTL)/include
 export VERILOG_TOP_PARAMS = ZMAX $(ZMAX)
 export SDC_FILE = $(NH_ROOT)/syn/nh_top.sdc
 
-# synthesis
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
-
-# An empty adder map skips the full-adder extraction, so adders are mapped
-# as plain gates.
-export ADDER_MAP_FILE =
-
-# memory macros
-NH_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46
-NH_MACRO_LIBS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-
-export ADDITIONAL_LEFS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
-
 # black boxes
 # The decoder takes its sub-units, and the top its units, as black boxes timed
 # through models written from their own netlists at the same ZMAX. Only timing
@@ -84,6 +67,30 @@ nh_models = $(foreach unit,$(NH_BLACKBOXES),$(NH_MODEL_DIR)/$(unit)_z$(ZMAX)_$(1
 
 export SYNTH_BLACKBOXES = $(NH_BLACKBOXES)
 export ADDITIONAL_LIBS = $(NH_MACRO_LIBS)
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# The decoder and top are flattened around their black boxes, because the
+# flow sizes kept modules and a black box has no size.
+ifeq ($(NH_BLACKBOXES),)
+  export SYNTH_HIERARCHICAL = 1
+else
+  export SYNTH_HIERARCHICAL = 0
+endif
+
+# An empty adder map skips the full-adder extraction, so adders are mapped
+# as plain gates.
+export ADDER_MAP_FILE =
+
+# memory macros
+NH_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46
+NH_MACRO_LIBS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export ADDITIONAL_LEFS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
 
 # corners
 export CORNER = WC

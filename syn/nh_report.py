@@ -129,13 +129,20 @@ def main():
     for directory, name in names.items():
         try:
             rows[name] = cell_figures(directory / STAT, designs)
-            rows[name].update(worst_path(directory / TIMING))
         except ReportError as error:
             print(f"error: {error}", file=sys.stderr)
             failed = True
+            continue
+        # a design without timing keeps its cell figures for the totals
+        try:
+            rows[name].update(worst_path(directory / TIMING))
+        except ReportError as error:
+            print(f"error: {error}", file=sys.stderr)
+            rows[name].update(start="-", end="-", slack=None)
+            failed = True
 
     counts = {}
-    if args.top and not failed:
+    if args.top and len(rows) == len(names):
         try:
             counts = instances(rows, args.top, args.reports[0])
         except ReportError as error:
@@ -146,9 +153,10 @@ def main():
           f"{'macros':>6} {'WC slack ps':>11}  worst setup path")
     for name, row in rows.items():
         count = counts.get(name)
+        slack = "-" if row["slack"] is None else f"{row['slack']:.1f}"
         print(f"{name:<14} {count if count else '-':>9} {row['cells']:>9} "
               f"{row['cells'] * count if count else '-':>12} {row['flops']:>8} "
-              f"{row['macros']:>6} {row['slack']:>11.1f}  {row['start']} -> {row['end']}")
+              f"{row['macros']:>6} {slack:>11}  {row['start']} -> {row['end']}")
 
     # totals of every design that holds black boxes, its own logic included
     for name in rows:

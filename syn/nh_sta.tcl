@@ -11,7 +11,16 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+# OpenSTA reads no parameter overrides, so the black-box instances lose theirs
+set netlist [open $::env(RESULTS_DIR)/1_2_yosys.v]
+set text [read $netlist]
+close $netlist
+regsub -all {\n(\s+)(\S+) #\((\n\s+\.[^\n]*)+\n\s+\)} $text "\n\\1\\2" text
+set netlist [open $::env(OBJECTS_DIR)/1_3_sta.v w]
+puts -nonewline $netlist $text
+close $netlist
+
+read_verilog $::env(OBJECTS_DIR)/1_3_sta.v
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
