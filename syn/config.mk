@@ -72,6 +72,12 @@ export ADDITIONAL_LIBS = $(NH_MACRO_LIBS)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# The column slice keeps its posteriors (7,168 bits at ZMAX=256) in flops,
+# because every slot's column is read and written in one cycle, and ingest's
+# write queues are flops for the same reason. The flow's limit on arrays
+# outside macros is raised to fit them.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 # The decoder and top are flattened around their black boxes, because the
 # flow sizes kept modules and a black box has no size.
 ifeq ($(NH_BLACKBOXES),)
