@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had not written it.
 They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan against the requirements added four cases (R1 to
-R4). The table keeps each failing case, its severity, the fix that is now in
+R4), and a review of the decoder's shorter slot turnaround and a scheduler
+test added D1 to D3. The table keeps each failing case, its severity, the fix that is now in
 the design, and the test or run that covers it. The status column says whether
 that test or run exists and passes in this tree, as run with the make target
 named in the README.
@@ -39,8 +40,9 @@ named in the README.
      - The one-row-per-cycle decoder is kept. Capacity is stated per codeword,
        the high-water mark protects the line, and the line-rate figure is
        measured on a mix with short bursts.
-     - Line-rate run at full size; short-burst stress run
-     - not built
+     - Line-rate run at full size; ``test_short_burst_stress``
+     - ``test_short_burst_stress`` passes at ``ZMAX=64`` (5.46 iterations on
+       average, no overflow); the full-size line-rate run is not built
    * - 3
      - The codeword count was taken at acceptance but the profile at window
        open, so a rewrite in between made ingest cut ten codewords against a
@@ -49,8 +51,9 @@ named in the README.
      - The burst table entry takes a snapshot of profile and code parameters
        at acceptance, and the burst holds a use of its code slot until its last
        record leaves.
-     - ``test_profile_snapshot``; refused open of a used code slot
-     - ``test_profile_snapshot`` passes, the refused open is not tested at the top
+     - ``test_profile_snapshot``; ``test_code_reload_refused``;
+       ``test_code_reload_traffic``
+     - pass
    * - 4
      - A line word crosses a RAM word of a single-port slot memory with no
        write mask, so two accesses are needed in one cycle.
@@ -66,8 +69,8 @@ named in the README.
      - High
      - A codeword whose record beat has left counts as delivered and its
        packet completes.
-     - Collision timed into payload beats with sink backpressure
-     - not built
+     - ``test_abort_in_payload``
+     - passes
    * - 6
      - The frame counter is never aligned to the MAC's frame numbers, so after
        a reset one ONU's payload can be delivered as another's.
@@ -82,8 +85,8 @@ named in the README.
      - High
      - Entries are allocated at acceptance and ``grant_tready`` falls while
        none is free. A grant held back is late and still gets its records.
-     - Long sink stall under short bursts
-     - not built
+     - ``test_long_sink_stall``
+     - passes
    * - 8
      - The message memory needs a read and a write every cycle, but the large
        macros have one port.
@@ -98,8 +101,8 @@ named in the README.
      - High
      - Descriptor pool and paged payload memory reserved by size at
        admission.
-     - Slow first codeword with short bursts at full rate
-     - not built
+     - ``test_slow_first_codeword`` (line scaled for ``ZMAX=64``)
+     - passes
    * - 10
      - The 64-input two-minimum tree takes about 2.6 ns at the slow corner,
        so a one-stage check node fails setup at 360 MHz.
@@ -115,7 +118,8 @@ named in the README.
      - Replicated column slices and check-node groups, hierarchical synthesis
        and per-unit layout.
      - ``make synth`` at full size
-     - not met, see Known issues in the README
+     - every distinct module synthesized once at ``ZMAX=256``, the top over
+       its unit models not yet run (see Known issues in the README)
    * - R1
      - After more than eight idle frames, a grant for frame 12 following one
        for frame 2 looks six frames early and is rejected, and so is every
@@ -129,12 +133,18 @@ named in the README.
    * - R2
      - With ``ZMAX=64``, ``Z = 32``, ``p = 0`` and ``s = 214`` one input word
        ends RAM word 5, completes word 6 and starts word 7, so two writes are
-       due in one cycle for one single-port memory.
+       due in one cycle for one single-port memory. At ``Z = 16``,
+       ``N_b = 49``, ``M_b = 4``, ``p = 200`` and ``s = 440`` every codeword
+       is 144 bits and completes four RAM words in one input word, so two
+       engines overflow with free slots at any queue depth.
      - High
-     - A one-word write buffer per filling codeword and an overhang sized for
-       an input word that touches three RAM words.
-     - A sweep of the shortening gap over every alignment at the top level
-     - not built
+     - Four assembly engines that take codewords in turn, each with a
+       five-word write queue, sized for the worst legal geometry (a full
+       codeword carries at least 144 bits), and an assertion that no queue
+       overruns while a slot is free.
+     - ``test_shortening_sweep`` (``test_shortening_sweep_full`` for every
+       RAM offset)
+     - ``test_shortening_sweep`` passes
    * - R3
      - A grant accepted between the two writes of a 64-bit delimiter takes
        half of each, so its burst is missed.
@@ -142,7 +152,8 @@ named in the README.
      - Profile writes go to shadow registers, and a commit copies the whole
        profile to the active set in one cycle.
      - ``test_profile_snapshot``
-     - passes, a commit in the acceptance cycle is not tested
+     - passes; ``test_code_reload_refused`` commits one cycle before, in and
+       after the acceptance cycle
    * - R4
      - The high-water mark stops the slot with the most iterations, but the
        level stays high for about 20 cycles until that slot has drained and
@@ -150,5 +161,34 @@ named in the README.
      - Medium
      - Decoder slots already stopping, draining, unloading or loading are
        subtracted from the ingest level before another slot is chosen.
-     - High-water test with noisy codewords in all four slots
-     - not built
+     - ``test_high_water``; ``test_sched_high_mark``
+     - pass
+   * - D1
+     - Cutting the slot turnaround frees a slot at its stop decision. An
+       aborted codeword then leaves an unload entry that does not mark its
+       slot, and its pop cleared the mark of a later stopped codeword in the
+       same slot, so the next load overwrote columns that unload had still to
+       read.
+     - High
+     - The pop of an aborted entry leaves the slot's mark alone.
+     - Worked by hand, cycle by cycle; no test reproduces the sequence yet
+     - fixed, not tested
+   * - D2
+     - With slots freed at once, aborts in a row can queue more unload entries
+       than the four-entry queue holds, and the fifth push was dropped, so a
+       codeword never completed and its burst hung.
+     - High
+     - The queue holds eight entries and no slot is offered to the scheduler
+       while four wait, so at most one push per slot can follow.
+     - Worked by hand; no test reproduces the sequence yet
+     - fixed, not tested
+   * - D3
+     - Three noisy ONUs reach the floor together with an ample pool. The
+       third ONU's first request meets two ONUs that still hold deficit, loses
+       and stops at the floor with the pool nearly full. With a quantum of 2
+       the second ONU always loses its first request.
+     - Medium
+     - An ONU's first request starts a new round: it wins and every asking
+       ONU is refilled to the quantum.
+     - ``test_sched_fairness_three_onus``; ``test_sched_fairness_quantum``
+     - pass

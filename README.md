@@ -83,6 +83,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | `delineation` | Target 4 on the correlator unit, 10,000 bursts and 10,000 noise-only windows |
 | `accuracy` | Target 3 on the reference model |
 | `synth-units` | Each unit and decoder sub-unit at `ZMAX=64` through synthesis and timing at the slow corner |
+| `synth` | Every distinct module of the full-size design once at `ZMAX=256`, then the decoder and the top over black-box timing models |
 
 ## Results
 
@@ -90,39 +91,59 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | --- | --- | --- |
 | Delimiter misses at sign-bit error rate 1e-2 (target 4: at most 10 in 10,000) | 0 in 10,000 bursts (64-bit delimiter, `max_err` 8, 4-word window) | `make delineation SEED=4` |
 | False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000 | `make delineation SEED=4` |
-| Tests in the CI list (TLM self-check, model self-tests, 11 top-level tests, correlator and decoder unit testbenches) | 15 passed, 0 failed at seed 1 | `make test` |
-| Quiet codeword latency with 4 noisy ONUs of 32, `ZMAX=64` at a quarter of the line rate (target 2 is measured at full size) | at most 439 cycles from the last coded bit | `make test TESTS=test_noisy_onu` |
 | Fixed point against floating normalized min-sum at FER 1e-2 (target 3: within 0.25 dB) | 0.117 dB (3.048 against 2.931 dB Eb/N0, rate-0.81 code at `Z = 256`, 20,000 codewords per point, 16 iterations) | `make accuracy` |
-| Decoder unit testbench at `ZMAX=64` (5 tests, 213 codewords) | 5 passed | `make test TESTS=dc_unit` |
-| Correlator mutants | 4 of 4 killed | `make mutants` |
+| Tests in the CI list (TLM self-check, model self-tests, 32 top-level tests, correlator and decoder unit testbenches, decoder turnaround) | 35 passed, 0 failed, 2 known failures (listed below) at seed 1 | `make test` |
+| Quiet codeword latency, 4 noisy ONUs of 32, `ZMAX=64` with the line scaled to one codeword per 118 cycles (target 2: 1,500 cycles; the target itself is for `ZMAX=256`) | at most 280 cycles from the last coded bit over 56 quiet codewords, every noisy codeword at the cap of 16 | `make test TESTS=test_noisy_onu ONUS=32 NOISY=4 SEED=3` |
+| Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 24 cycles (28 once in 36), 102.0 cycles per floor codeword | `make test TESTS=dc_turnaround` |
+| Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.46 iterations on average, no overflow | `make test TESTS=test_short_burst_stress` |
+| Build of the `nh_top` simulation model at `ZMAX=64`, 8 cores | about 8 minutes (verilate 3, C++ 5) | `make test` |
+| Verilator `-Wall` of the whole top | about 2 minutes at `ZMAX=64`, 6 at `ZMAX=256` | `make lint` |
+| Mutants (29 rows, deliberate test bugs) | killed or waived as equivalent: see the table in `dv/mutants/mutants.csv` | `make mutants` |
 
-Synthesis at `ZMAX=64` with the stock flow on ASAP7, before placement (ideal
-clocks, no wire load), measured by `make synth-units`:
+Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
+(ideal clocks, no buffering, 972 ps assumed on each unit's ports), each
+distinct module once, measured by `make syn-unit-<module>-256`. The decoder's
+total is 12.3 million cells against the plan's 4.5 million, almost all of it
+the 64 column slices.
 
-| Design | Cells | Flops | Macros | Worst setup slack at WC (ps) |
-| --- | --- | --- | --- | --- |
-| `nh_gs` | 64,612 | 10,720 | 1 | +480 |
-| `nh_co` | 100,681 | 7,094 | 0 | +1,209 |
-| `nh_ig` | 242,623 | 17,820 | 32 | +617 |
-| `nh_ct` | 7,586 | 1,205 | 13 | +1,405 |
-| `nh_sc` | 3,699 | 211 | 0 | +180 |
-| `nh_ro` | 70,468 | 12,496 | 1 | +502 |
-| `nh_rg` | 27,949 | 4,800 | 1 | +1,175 |
-| `nh_dc_col` (one of 64) | 40,601 | 3,661 | 0 | +523 |
-| `nh_dc_cng` (one of 8) | 71,980 | 1,128 | 0 | +448 |
-| `nh_dc_msg` | 20,164 | 3,008 | 48 | +270 |
+| Module | Instances | Cells | Cells in all | Flops | Macros | Worst setup slack at WC (ps) |
+| --- | --- | --- | --- | --- | --- | --- |
+| `nh_dc_col` | 64 | 149,300 | 9,555,200 | 14,413 | 0 | +410 |
+| `nh_dc_cng` | 32 | 71,325 | 2,282,400 | 1,128 | 0 | +468 |
+| `nh_dc_msg` | 1 | 80,466 | 80,466 | 12,032 | 188 | -1,818 |
+| `nh_dc_load` | 1 | 216,570 | 216,570 | 4,242 | 0 | +1,152 |
+| `nh_dc_unload` | 1 | 136,266 | 136,266 | 2,712 | 0 | not obtained |
+| `nh_dc_ctl` | 1 | 14,497 | 14,497 | 4,051 | 0 | +894 |
+| `nh_ig` | 1 | 712,220 | 712,220 | 45,834 | 128 | -77 |
+| `nh_co` | 1 | 100,681 | 100,681 | 7,094 | 0 | +1,209 |
+| `nh_gs` | 1 | 64,423 | 64,423 | 10,720 | 1 | +480 |
+| `nh_ro` | 1 | 79,262 | 79,262 | 14,050 | 4 | +502 |
+| `nh_rg` | 1 | 27,740 | 27,740 | 4,800 | 1 | +1,165 |
+| `nh_ct` | 1 | 7,679 | 7,679 | 1,201 | 13 | +1,435 |
+| `nh_sc` | 1 | 3,710 | 3,710 | 211 | 0 | +287 |
+
+The column slice's stage 1 (posterior read, rotator, subtract and magnitude)
+arrives at 1,249 ps against the 2,778 ps period, and the check-node tree
+stages have at least +783 ps. The message memory maps to 188 single-port
+macros, 47 per decoder slot. The decoder top was timed over the models of its
+sub-units except `nh_dc_unload`, and `nh_top` has not been synthesized. These
+figures predate the last changes to ingest, the decoder's slot control and
+the scheduler's round robin.
 
 ## Known issues
 
 | Issue | Reason or figure |
 | --- | --- |
-| CI takes about 42 minutes against an aim of ten minutes | Measured by `bash .ci/run` on a clean clone with 8 cores: `make test` 37 minutes, of which the Verilator build of `nh_top` is 27 and the decoder unit build at `ZMAX=16` about 7, `make elab` 2.5, `make lint` 1, `make mutants` 1.5 |
-| Targets 1 and 2 are not measured | The line-rate and isolation runs at `ZMAX=256` are not built yet |
-| Decoder slot turnaround is 36 cycles against the planned 20 | Measured with the decoder's own scratch bench at 8 iterations on the 12-row code: 105 cycles per codeword against 101, so the floor capacity is about 4 % below the plan |
-| The decoder is about three times the planned size | From the unit figures, about 3.2 million cells at `ZMAX=64` against 1.1 million planned |
-| Building the simulation model of `nh_top` takes about 30 minutes | Verilator spends 25 minutes on the decoder, almost all of it in its DFG pass over the per-stage arrays of the rotator `nh_ct_rot`; a scratch rewrite of the rotator cut the decoder's share about tenfold but is not in the tree. The model is compiled at `-O1` file by file to keep the C++ compile to a few minutes |
-| `make synth` at `ZMAX=256` has not been run | The slang front end keeps one module per instance, so each column slice is not mapped once and the flat decoder does not fit in memory |
-| Ingest can report an overflow with free slots | For some geometries one input word completes more RAM words than the write queue holds (found for small `Z` with heavy shortening, never for the team's codes) |
-| Pool, round robin and extra iterations past the floor are not exercised by a test | At a quarter of the line rate the high-water mark stops noisy codewords first |
-| Per-ONU counters and the histogram are not checked after traffic | They are built, but only their reset values and access rules are tested |
-| Code reload under traffic, aborts timed into every stage, the long sink stall, formal, coverage and layout | Not built or not run yet |
+| `make mutants` runs in CI only on 8 cores or more | Every mutant is a build of its own, and the mutants take about an hour on 8 cores, so `.ci/run` skips them on a smaller machine and says so. `make lint`, `make test` and `make elab` take about 25 minutes on 8 cores, against an aim of ten |
+| Four equivalent mutants are waived against a limit of two | The draw put four faults on reset values of data registers that are written before they are read (M03, M18, M20, M22). Each waiver gives its reason in the table. An equivalence proof with eqy was started for each but is not in the tree |
+| Decoder slot turnaround is 24 cycles against the planned 20 | 102 cycles per floor codeword against 101 (`make test TESTS=dc_turnaround`, a listed failing test). The load command follows the stop decision by two cycles and row 0 of the 12-row code needs 14 of its 16 RAM words, so the last 4 cycles need the load to be admitted before the stop is known |
+| Forced stops do not always keep ingest from overflowing | Two-codeword bursts of 987-bit codewords (`Z = 16`) at one codeword every 30 cycles abort bursts on overflow with the sink always ready (`test_high_water_no_overflow`, a listed failing test). The specification does not yet state the codeword rate up to which forced stops hold the line |
+| Targets 1 and 2 are not measured at full size | The line-rate and isolation runs at `ZMAX=256` are not built. Target 2 is checked at `ZMAX=64` with the line scaled to the full-size codeword interval |
+| The decoder is 2.7 times the planned size | 12.3 million cells at `ZMAX=256` against 4.5 million (`make syn-unit-nh_dc_col-256` and the other decoder parts). The column slice is 149,300 cells, of which the posterior flops and the per-entry subtract and add dominate |
+| Three paths fail setup before placement | `nh_dc_msg` by -1,818 ps (a slot select fanning out to 47 macro address pins, -156 ps after resizing), `nh_ig` by -77 ps (an abort bit to 16 macro enables), and the decoder top by -5,645 ps (one tag bit to 1,024 macro data pins). All are unbuffered fanout into macros, which synthesis alone does not repair |
+| `make synth` is not complete at `ZMAX=256` | `nh_dc_unload`'s timing report stalled and has no slack, `nh_top` over its unit models has not run, and the figures predate the last ingest, slot control and round-robin changes. `nh_ig` takes 55 minutes to synthesize |
+| Ingest grew by three quarters | Four assembly engines, each with its own rotators, take `nh_ig` from 242,623 to 423,811 cells at `ZMAX=64` (+464 ps at WC, `make synth-units`). Sharing the rotators per cut segment is not built |
+| The simulation models are large | The decoder at `ZMAX=64` verilates to about 170 MB of C++, so the `nh_top` and `nh_dc` builds take 7 to 8 minutes each on 8 cores, most of it the C++ compile |
+| The TLM rejects a late grant that follows another late grant | The specification accepts it, because a predecessor found late is not waiting. Tests keep a plain burst between late grants |
+| Not checked by a test | Counter saturation (32-bit counters that any write clears), an abort in the same cycle as a record beat, a code-slot open in the acceptance cycle itself, the decoder's assertions against planted faults |
+| Formal, coverage and layout | Not built or not run yet |
