@@ -1,7 +1,6 @@
 """Top-level tests of the failing cases in the design review."""
 
 import os
-import zlib
 from dataclasses import dataclass
 
 import cocotb
@@ -13,34 +12,13 @@ from nh_model.cut import cut, transmitted_positions
 from tb import regmap as rm
 from tb.agents import read_int
 from tb.env import Env
+from tb.start import bring_up, named_seed, settle_grants
 from tb.line import D32, D64, FULL_RATE, LANES
 from tb.tlm import PROFILE_SETTLE, GrantTxn, Profile, StimulusError, Tlm
 
 SEED = int(os.environ.get("NH_SEED", "1"))
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
 RAM_WORD = 4 * ZMAX
-
-
-def named_seed(name):
-    return SEED * 100003 + zlib.crc32(name.encode()) % 100000
-
-
-async def bring_up(dut, name, codes_to_load=(), frame=3, **kwargs):
-    env = Env(dut, named_seed(name), **kwargs)
-    await env.start()
-    ident = await env.fw.read(rm.ID)
-    assert ident == rm.ID_VALUE, f"ID reads {ident:#x}"
-    await env.sync(frame, wait=False)
-    for slot, code in codes_to_load:
-        await env.fw.load_code(slot, code)
-    await env.synced()
-    return env
-
-
-async def settle_grants(env):
-    while env.mac.pending():
-        await env.cycles(20)
-    await env.cycles(60)
 
 
 # shortening gap geometry

@@ -1,7 +1,6 @@
 """Top-level tests of nh_top."""
 
 import os
-import zlib
 
 import cocotb
 import numpy as np
@@ -11,6 +10,7 @@ from nh_model import codes
 from tb import regmap as rm
 from tb.agents import read_int
 from tb.env import Env
+from tb.start import bring_up, named_seed, settle_grants
 from tb.line import D16, D32, D64, FULL_RATE, LANES, QUARTER_RATE, codeword_rate
 from tb.tlm import Tlm
 
@@ -18,22 +18,6 @@ SEED = int(os.environ.get("NH_SEED", "1"))
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
 ONUS = int(os.environ.get("NH_ONUS", "32"))
 NOISY = int(os.environ.get("NH_NOISY", "4"))
-
-
-def test_seed(name):
-    return SEED * 100003 + zlib.crc32(name.encode()) % 100000
-
-
-async def bring_up(dut, name, codes_to_load=(), frame=3, **kwargs):
-    env = Env(dut, test_seed(name), **kwargs)
-    await env.start()
-    ident = await env.fw.read(rm.ID)
-    assert ident == rm.ID_VALUE, f"ID reads {ident:#x}"
-    await env.sync(frame, wait=False)
-    for slot, code in codes_to_load:
-        await env.fw.load_code(slot, code)
-    await env.synced()
-    return env
 
 
 def r81(z):
@@ -44,16 +28,10 @@ def r50(z):
     return codes.r50(min(z, ZMAX))
 
 
-async def settle_grants(env):
-    while env.mac.pending():
-        await env.cycles(20)
-    await env.cycles(60)
-
-
 @cocotb.test()
 async def test_registers(dut):
     """Reset values, access rules, range checks, counters, interrupts and code table refusals."""
-    env = Env(dut, test_seed("test_registers"))
+    env = Env(dut, named_seed("test_registers"))
     await env.start()
     fw = env.fw
     failures = []
