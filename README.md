@@ -61,6 +61,9 @@ environment in `build/venv` and runs
 make lint test mutants elab
 ```
 
+On a machine with fewer than 8 cores it leaves out `make mutants`, which
+would not fit the CI time limit there, and prints that it did.
+
 Single tests take the knobs of the Makefile, for example
 
 ```
@@ -78,7 +81,8 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on the whole top with its bound checkers, at `ZMAX` 64 and 256 |
 | `test` | TLM self-check, model self-tests, the top-level tests at `ZMAX=64`, the correlator unit testbench and the decoder unit testbench at `ZMAX=64` |
-| `mutants` | Every row of the mutant table, each built once at `ZMAX=64` (see `dv/mutants/README.rst`) |
+| `mutants` | Every row of the mutant table (deliberate test bugs), each built once at `ZMAX=64` (see `dv/mutants/README.rst`) |
+| `test TESTS=test_shortening_sweep_full` | The shortening sweep over every RAM offset, outside the CI list for its length |
 | `elab` | Yosys reads the whole design and fails on latches, loops, undriven and multiply driven nets |
 | `delineation` | Target 4 on the correlator unit, 10,000 bursts and 10,000 noise-only windows |
 | `accuracy` | Target 3 on the reference model |
