@@ -371,6 +371,14 @@ its last row is writing back, and unload reads nothing of it. A codeword that
 is aborted after it was queued is noticed by unload, which stops reading and
 completes it as aborted.
 
+Because an aborted codeword frees its slot at once, one slot can have several
+aborted entries queued behind a long unload. The queue therefore holds eight
+entries, and no slot is offered to the scheduler while four are waiting, so at
+most one more push per slot can follow. Only a stopped codeword marks its slot
+as queued, and only its own pop clears the mark, so popping an older aborted
+entry of the same slot never lets the next load past an unload that is still
+due.
+
 The load of the next codeword does not start while the slot's old codeword is
 still queued for unload. After that, it reads RAM word ``w`` only if unload
 reads the columns of ``w`` no later than the cycle in which the load writes
@@ -456,8 +464,8 @@ another one waits a turn longer.
      - 102.0
 
 The figures come from ``test_slot_turnaround`` in the decoder unit testbench
-(``python3 dv/units/dc/run_dc.py --zmax 64 --tests test_slot_turnaround``),
-which gives the same counts at ``ZMAX=64`` and ``ZMAX=16``. ``ZMAX=256`` was not
+(``make test TESTS=dc_turnaround``), which gives the same counts at
+``ZMAX=64`` and ``ZMAX=16``. ``ZMAX=256`` was not
 run. The 12-row code spans 16 RAM words at every ``ZMAX``, so the timing above
 does not depend on it.
 
