@@ -33,6 +33,7 @@ CI_TESTS = [
     "test_reset_mid_traffic",
     "test_idle_frames",
     "test_abort_causes",
+    "test_window_expiry",
     "test_noisy_onu",
     "test_sched_pool_to_cap",
     "test_sched_no_pool",

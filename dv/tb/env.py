@@ -259,13 +259,15 @@ class Env:
     def burst(self, onu, profile, code, words, delim, puncture=0, shorten=0, window=8,
               ebn0_db=None, lane=None, gap_bits=0, preamble_bits=32, back_words=None,
               after=None, magnitude=(1, 7), open_word=None, txn=None, collide=False,
-              corrupt=False, lead_words=0, codeword_ebn0=None):
+              corrupt=False, lead_words=0, codeword_ebn0=None, past_window=0):
         """Place one burst on the line after the previous one and post its grant.
 
         The window opens at the word after the previous burst's last payload
         word at the earliest, and back_words words before the delimiter's end
         word at the latest. With collide the window may open inside the
         previous payload, and with corrupt the delimiter is sent inverted.
+        With past_window the delimiter ends that many words after the last
+        word of the window, so the burst is planned as a miss.
         """
         image = build_burst(self.rng, code, puncture, shorten, words, delim, preamble_bits,
                             ebn0_db, magnitude, codeword_ebn0)
@@ -279,7 +281,7 @@ class Env:
         received = (image.llr[lo:lo + delim.length] < 0).astype(np.uint8)
         errors = int(np.count_nonzero(received != delim.bits()))
         prof = self.fw.profiles.get(profile)
-        locks = not corrupt and (prof is None or errors <= prof.max_err)
+        locks = not corrupt and not past_window and (prof is None or errors <= prof.max_err)
         line = self.epoch.line
         previous = self.epoch.plans[-1] if self.epoch.plans else None
         ahead = self.pma.next_word + self.lead_words() + lead_words
@@ -293,13 +295,21 @@ class Env:
         if lane is not None:
             lock += (lane - lock) % LANES
         lock_word = lock // LANES
-        if open_word is None:
+        if past_window:
+            # move the burst on until its early window fits after the last one
+            shift = max(0, ahead + window - 1 + past_window - lock_word)
+            if previous is not None and not collide:
+                shift = max(shift, previous.last_word + window + past_window - lock_word)
+            lock += LANES * shift
+            lock_word += shift
+            open_word = lock_word - window + 1 - past_window
+        elif open_word is None:
             if back_words is None:
                 back_words = self.random.randint(0, min(window - 1, 2))
             open_word = max(lock_word - back_words, ahead)
             if previous is not None and not collide:
                 open_word = max(open_word, previous.last_word + 1)
-        if open_word > lock_word or lock_word >= open_word + window:
+        if not past_window and (open_word > lock_word or lock_word >= open_word + window):
             raise StimulusError(f"no window of {window} words from word {open_word} holds bit {lock}")
         if self.frames_ahead(open_word) > 7:
             raise StimulusError(f"window at word {open_word} opens more than seven frames ahead "

@@ -473,6 +473,22 @@ async def test_abort_causes(dut):
 
 
 @cocotb.test()
+async def test_window_expiry(dut):
+    """A delimiter that ends a few words after its window has closed is a miss, and the next burst locks."""
+    code = r81(16)
+    env = await bring_up(dut, "test_window_expiry", [(0, code)])
+    await env.fw.set_profile(0, D64, max_err=8, window=2, code_slot=0)
+    for onu, late in ((50, 1), (51, 0), (52, 4), (53, 0), (54, 40), (55, 0)):
+        env.burst(onu, 0, code, 8, D64, window=2, past_window=late)
+    await settle_grants(env)
+    await env.drain()
+    await env.check_statistics()
+    await env.finish()
+    misses = await env.fw.read(rm.CNT_MISS)
+    assert misses == 3, f"CNT_MISS reads {misses}, three windows closed before their delimiter"
+
+
+@cocotb.test()
 async def test_noisy_onu(dut):
     """ONUS ONUs, NOISY of them at an SNR that drives their codewords to the cap."""
     code = r81(32)
