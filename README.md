@@ -96,7 +96,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Delimiter misses at sign-bit error rate 1e-2 (target 4: at most 10 in 10,000) | 0 in 10,000 bursts (64-bit delimiter, `max_err` 8, 4-word window) | `make delineation SEED=4` |
 | False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000 | `make delineation SEED=4` |
 | Fixed point against floating normalized min-sum at FER 1e-2 (target 3: within 0.25 dB) | 0.117 dB (3.048 against 2.931 dB Eb/N0, rate-0.81 code at `Z = 256`, 20,000 codewords per point, 16 iterations) | `make accuracy` |
-| Tests in the CI list (TLM self-check, model self-tests, 32 top-level tests, correlator and decoder unit testbenches, decoder turnaround) | 35 passed, 0 failed, 2 known failures (listed below) at seed 1 | `make test` |
+| Tests in the CI list (TLM self-check, model self-tests, 33 top-level tests, correlator and decoder unit testbenches, decoder turnaround) | 36 passed, 0 failed, 2 known failures (listed below) at seed 1 | `make test` |
 | Quiet codeword latency, 4 noisy ONUs of 32, `ZMAX=64` with the line scaled to one codeword per 118 cycles (target 2: 1,500 cycles; the target itself is for `ZMAX=256`) | at most 280 cycles from the last coded bit over 56 quiet codewords, every noisy codeword at the cap of 16 | `make test TESTS=test_noisy_onu ONUS=32 NOISY=4 SEED=3` |
 | Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 24 cycles (28 once in 36), 102.0 cycles per floor codeword | `make test TESTS=dc_turnaround` |
 | Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.46 iterations on average, no overflow | `make test TESTS=test_short_burst_stress` |
@@ -138,7 +138,7 @@ the scheduler's round robin.
 
 | Issue | Reason or figure |
 | --- | --- |
-| `make mutants` runs in CI only on 8 cores or more | Every mutant is a build of its own, and the mutants take about an hour on 8 cores, so `.ci/run` skips them on a smaller machine and says so. `make lint`, `make test` and `make elab` take about 25 minutes on 8 cores, against an aim of ten |
+| `make mutants` runs in CI only on 8 cores or more | Every mutant is a build of its own, and the mutants take about an hour on 8 cores, so `.ci/run` skips them on a smaller machine and says so. `make lint`, `make test` and `make elab` took 21 minutes on a clean clone with 8 cores shared with other jobs (lint 9, test 9), against an aim of ten |
 | Seven equivalent mutants are waived against a limit of two | The draw put seven faults on reset values of registers that are written before they are read (M03, M18, M20, M22, M28, M29, M30). Each waiver gives its reason in the table. eqy proved every partition of `nh_ro_out` but the mutated register's own for M20 (536 of 537), and no whole-module proof is in the tree |
 | Decoder slot turnaround is 24 cycles against the planned 20 | 102 cycles per floor codeword against 101 (`make test TESTS=dc_turnaround`, a listed failing test). The load command follows the stop decision by two cycles and row 0 of the 12-row code needs 14 of its 16 RAM words, so the last 4 cycles need the load to be admitted before the stop is known |
 | Forced stops do not always keep ingest from overflowing | Two-codeword bursts of 987-bit codewords (`Z = 16`) at one codeword every 30 cycles abort bursts on overflow with the sink always ready (`test_high_water_no_overflow`, a listed failing test). The specification does not yet state the codeword rate up to which forced stops hold the line |
