@@ -138,7 +138,7 @@ the scheduler's round robin.
 
 | Issue | Reason or figure |
 | --- | --- |
-| `make mutants` runs in CI only on 8 cores or more | Every mutant is a build of its own, and the mutants take about an hour on 8 cores, so `.ci/run` skips them on a smaller machine and says so. `make lint`, `make test` and `make elab` took 21 minutes on a clean clone with 8 cores shared with other jobs (lint 9, test 9), against an aim of ten |
+| `make mutants` runs in CI only on 8 cores or more | Every mutant is a build of its own, and the mutants take about an hour on 8 cores, so `.ci/run` skips them on a smaller machine and says so. On a clean clone with 8 cores shared with other jobs, `make lint` took 9 minutes and `make test` 9, and `make elab` takes about 3, against an aim of ten for the three |
 | Seven equivalent mutants are waived against a limit of two | The draw put seven faults on reset values of registers that are written before they are read (M03, M18, M20, M22, M28, M29, M30). Each waiver gives its reason in the table. eqy proved every partition of `nh_ro_out` but the mutated register's own for M20 (536 of 537), and no whole-module proof is in the tree |
 | Decoder slot turnaround is 24 cycles against the planned 20 | 102 cycles per floor codeword against 101 (`make test TESTS=dc_turnaround`, a listed failing test). The load command follows the stop decision by two cycles and row 0 of the 12-row code needs 14 of its 16 RAM words, so the last 4 cycles need the load to be admitted before the stop is known |
 | Forced stops do not always keep ingest from overflowing | Two-codeword bursts of 987-bit codewords (`Z = 16`) at one codeword every 30 cycles abort bursts on overflow with the sink always ready (`test_high_water_no_overflow`, a listed failing test). The specification does not yet state the codeword rate up to which forced stops hold the line |
