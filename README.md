@@ -147,7 +147,8 @@ the scheduler's round robin.
 | Three paths fail setup before placement | `nh_dc_msg` by -1,818 ps (a slot select fanning out to 47 macro address pins, -156 ps after resizing), `nh_ig` by -77 ps (an abort bit to 16 macro enables), and the decoder top by -5,645 ps (one tag bit to 1,024 macro data pins). All are unbuffered fanout into macros, which synthesis alone does not repair |
 | `make synth` is not complete at `ZMAX=256` | `nh_dc_unload`'s timing report stalled and has no slack, `nh_top` over its unit models has not run, and the figures predate the last ingest, slot control and round-robin changes. `nh_ig` takes 55 minutes to synthesize |
 | Ingest grew by three quarters | Four assembly engines, each with its own rotators, take `nh_ig` from 242,623 to 423,811 cells at `ZMAX=64` (+464 ps at WC, `make synth-units`). Sharing the rotators per cut segment is not built |
-| The simulation models are large | The decoder at `ZMAX=64` verilates to about 170 MB of C++, so the `nh_top` and `nh_dc` builds take 7 to 8 minutes each on 8 cores, most of it the C++ compile |
+| The simulation models are large | The decoder at `ZMAX=64` verilates to about 170 MB of C++, so the `nh_top` and `nh_dc` builds take 7 to 8 minutes each on 8 cores, most of it the C++ compile, against a figure of 5 minutes for `nh_top`. Verilator 5.052 inlined hierarchical blocks of the column slice, so they do not share that code. A run on 2 cores has not been measured |
+| Two decoder faults found by reading are fixed but not tested | Rows D1 and D2 of the design review (an unload mark cleared by an aborted entry, and an unload queue overflow after aborts in a row) were worked by hand; no test reproduces either sequence yet |
 | The TLM rejects a late grant that follows another late grant | The specification accepts it, because a predecessor found late is not waiting. Tests keep a plain burst between late grants |
 | Not checked by a test | Counter saturation (32-bit counters that any write clears), an abort in the same cycle as a record beat, a code-slot open in the acceptance cycle itself, the decoder's assertions against planted faults |
 | Formal, coverage and layout | Not built or not run yet |
