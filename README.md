@@ -102,7 +102,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.46 iterations on average, no overflow | `make test TESTS=test_short_burst_stress` |
 | Build of the `nh_top` simulation model at `ZMAX=64`, 8 cores | about 8 minutes (verilate 3, C++ 5) | `make test` |
 | Verilator `-Wall` of the whole top | about 2 minutes at `ZMAX=64`, 6 at `ZMAX=256` | `make lint` |
-| Mutants (29 rows, deliberate test bugs) | 22 killed, 7 survivors waived as equivalent (run row by row on this machine, not yet in one run) | `make mutants` |
+| Mutants (29 rows, deliberate test bugs) | 22 killed, 7 survivors waived as equivalent, 26 minutes on a clean clone with 8 cores | `make mutants` |
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
 (ideal clocks, no buffering, 972 ps assumed on each unit's ports), each
@@ -138,7 +138,7 @@ the scheduler's round robin.
 
 | Issue | Reason or figure |
 | --- | --- |
-| `make mutants` runs in CI only on 8 cores or more | Every mutant is a build of its own, and the mutants take about an hour on 8 cores, so `.ci/run` skips them on a smaller machine and says so. On a clean clone with 8 cores shared with other jobs, `make lint` took 9 minutes and `make test` 9, and `make elab` takes about 3, against an aim of ten for the three |
+| `make mutants` runs in CI only on 8 cores or more | Every mutant is a build of its own, and the mutants take about half an hour on 8 cores, so `.ci/run` skips them on a smaller machine and says so. On a clean clone with 8 cores shared with other jobs, `make lint` took 9 minutes and `make test` 9, and `make elab` takes about 3, against an aim of ten for the three |
 | Seven equivalent mutants are waived against a limit of two | The draw put seven faults on reset values of registers that are written before they are read (M03, M18, M20, M22, M28, M29, M30). Each waiver gives its reason in the table. eqy proved every partition of `nh_ro_out` but the mutated register's own for M20 (536 of 537), and no whole-module proof is in the tree |
 | Decoder slot turnaround is 24 cycles against the planned 20 | 102 cycles per floor codeword against 101 (`make test TESTS=dc_turnaround`, a listed failing test). The load command follows the stop decision by two cycles and row 0 of the 12-row code needs 14 of its 16 RAM words, so the last 4 cycles need the load to be admitted before the stop is known |
 | Forced stops do not always keep ingest from overflowing | Two-codeword bursts of 987-bit codewords (`Z = 16`) at one codeword every 30 cycles abort bursts on overflow with the sink always ready (`test_high_water_no_overflow`, a listed failing test). The specification does not yet state the codeword rate up to which forced stops hold the line |
