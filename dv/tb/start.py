@@ -13,11 +13,12 @@ def named_seed(name):
     return SEED * 100003 + zlib.crc32(name.encode()) % 100000
 
 
-async def bring_up(dut, name, codes_to_load=(), frame=3, **kwargs):
+async def bring_up(dut, name, codes_to_load=(), frame=3, check_id=True, **kwargs):
     env = Env(dut, named_seed(name), **kwargs)
     await env.start()
-    ident = await env.fw.read(rm.ID)
-    assert ident == rm.ID_VALUE, f"ID reads {ident:#x}"
+    if check_id:
+        ident = await env.fw.read(rm.ID)
+        assert ident == rm.ID_VALUE, f"ID reads {ident:#x}"
     await env.sync(frame, wait=False)
     for slot, code in codes_to_load:
         await env.fw.load_code(slot, code)

@@ -2,7 +2,6 @@
 
 import os
 import re
-import zlib
 from pathlib import Path
 
 import cocotb
@@ -14,6 +13,7 @@ from nh_model.cut import cut
 from tb import regmap as rm
 from tb.agents import Agent, read_int
 from tb.env import Env
+from tb.start import bring_up as shared_bring_up, named_seed, settle_grants
 from tb.line import D32, D64, LANES
 from tb.tlm import Tlm
 
@@ -22,10 +22,6 @@ ZMAX = int(os.environ.get("NH_ZMAX", "64"))
 ROOT = Path(__file__).resolve().parents[2]
 
 ONU_WINDOW = (0x1000, 0x1FFF)
-
-
-def test_seed(name):
-    return SEED * 100003 + zlib.crc32(name.encode()) % 100000
 
 
 class Checks:
@@ -63,19 +59,7 @@ def onu_write_wait(text):
 
 
 async def bring_up(dut, name, codes_to_load=(), frame=3, **kwargs):
-    env = Env(dut, test_seed(name), **kwargs)
-    await env.start()
-    await env.sync(frame, wait=False)
-    for slot, code in codes_to_load:
-        await env.fw.load_code(slot, code)
-    await env.synced()
-    return env
-
-
-async def settle_grants(env):
-    while env.mac.pending():
-        await env.cycles(20)
-    await env.cycles(60)
+    return await shared_bring_up(dut, name, codes_to_load, frame, check_id=False, **kwargs)
 
 
 def small_r81():
@@ -319,7 +303,7 @@ async def test_header_map(dut):
     """The C register header against the specification, the testbench register map and the hardware."""
     header, kinds = parse_header(ROOT / "sw" / "nh_regs.h")
     spec = spec_registers()
-    env = Env(dut, test_seed("test_header_map"))
+    env = Env(dut, named_seed("test_header_map"))
     await env.start()
     fw = env.fw
     checks = Checks(env)
