@@ -428,6 +428,15 @@ Packets of different bursts can leave in any order. A burst's codewords can
 overtake those of an earlier burst, for example when the earlier one is still
 decoding a slow codeword.
 
+The sink must keep up with the line. A full codeword of the 12-row code at
+``Z = 256`` arrives every 118 cycles and leaves as 105 beats (one record and
+104 payload beats), so the sink must accept at least 89 % of cycles averaged
+over a few codewords. A sink that accepts fewer fills the reorder pool, which
+holds back admission, and ingest then overflows. The bursts caught by it are
+aborted with cause overflow and counted in ``CNT_OVERFLOW``, and every one of
+their codewords still gets exactly one record. A short stall is absorbed by
+the reorder pool and the eight ingest slots.
+
 Aborts
 ------
 
