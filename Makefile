@@ -70,6 +70,9 @@ test-co: $(VENV_STAMP)
 test-dc: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests dc_unit --seed $(SEED) --jobs $(JOBS)
 
+test-sc: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --tests sc_unit,sc_high_water --seed $(SEED) --jobs $(JOBS)
+
 accuracy: $(VENV_STAMP)
 	$(VENV)/bin/python dv/model/accuracy.py --z 256 --words 20000
 
@@ -110,7 +113,7 @@ syn_zmax = $(word 2,$(subst -, ,$*))
 syn_netlist = $(call SYN_RESULTS,$(1),$(2))/1_2_yosys.v
 syn_stale = test $(1) -nt $(call syn_netlist,$(2),$(3)) ||
 
-.PHONY: test-co test-dc accuracy delineation mutants synth synth-units syn-flow-home
+.PHONY: test-co test-dc test-sc accuracy delineation mutants synth synth-units syn-flow-home
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \

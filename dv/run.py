@@ -17,7 +17,7 @@ ROOT = Path(__file__).resolve().parents[1]
 DV = ROOT / "dv"
 RTL = ROOT / "rtl"
 sys.path[:0] = [str(DV / "model"), str(DV), str(DV / "tests"), str(DV / "units" / "co"),
-                str(DV / "units" / "dc")]
+                str(DV / "units" / "dc"), str(DV / "units" / "sc")]
 
 from known_issues import KNOWN_ISSUES  # noqa: E402
 
@@ -59,6 +59,8 @@ CI_TESTS = [
     "co_unit",
     "dc_unit",
     "dc_turnaround",
+    "sc_unit",
+    "sc_high_water",
     "model_tests",
 ]
 
@@ -410,6 +412,21 @@ def run_dc(names, args, plusargs, ctx):
     return found
 
 
+def run_sc(names, args, plusargs, ctx):
+    import run_sc
+
+    # the forced stops at the high-water mark are their own entry, so that
+    # their known failure does not hide the other scheduler unit tests
+    found = []
+    if "sc_unit" in names:
+        ok, msg = run_sc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
+        found.append(("sc_unit", ok, msg))
+    if "sc_high_water" in names:
+        ok, msg = run_sc.run(ROOT, args.seed, tests=run_sc.HIGH_WATER_TESTS, plusargs=plusargs, ctx=ctx)
+        found.append(("sc_high_water", ok, msg))
+    return found
+
+
 def main():
     args = parse_args()
     names = [n for n in re.split(r"[,\s]+", args.tests) if n] or list(CI_TESTS)
@@ -427,6 +444,8 @@ def main():
         groups.append(lambda: run_co(args, plusargs, ctx))
     if "dc_unit" in names or "dc_turnaround" in names:
         groups.append(lambda: run_dc(names, args, plusargs, ctx))
+    if "sc_unit" in names or "sc_high_water" in names:
+        groups.append(lambda: run_sc(names, args, plusargs, ctx))
     if "model_tests" in names:
         groups.append(run_model_tests)
 

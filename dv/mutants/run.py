@@ -20,11 +20,12 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run  # noqa: E402
 import run_co  # noqa: E402
 import run_dc  # noqa: E402
+import run_sc  # noqa: E402
 
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 SCRATCH = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
-UNIT_TESTS = ("co_unit", "dc_unit")
+UNIT_TESTS = ("co_unit", "dc_unit", "sc_unit")
 ZMAX = 64
 PLUSARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 
@@ -161,6 +162,8 @@ def run_tests(tests, root, build_dir, ctx, library):
         found = [("co_unit",) + run_co.run(root, 1, plusargs=PLUSARGS, ctx=ctx, build_dir=build_dir)]
     elif tests == ["dc_unit"]:
         found = [("dc_unit",) + run_dc.run(root, 1, plusargs=PLUSARGS, zmax=ZMAX, build_dir=build_dir, ctx=ctx)]
+    elif tests == ["sc_unit"]:
+        found = [("sc_unit",) + run_sc.run(root, 1, plusargs=PLUSARGS, build_dir=build_dir, ctx=ctx)]
     elif all(test.startswith("test_") for test in tests):
         args = SimpleNamespace(zmax=ZMAX, seed=1, onus=32, noisy=4)
         try:
@@ -244,7 +247,8 @@ def main():
         tests = sorted(groups[key])
         if linked and library is None:
             return {(test, linked): ("no result", "the decoder library did not build") for test in tests}
-        build_dir = {"co_unit": ROOT / "build" / "sim_co", "dc_unit": ROOT / "build" / f"sim_dc_zmax{ZMAX}"}.get(
+        build_dir = {"co_unit": ROOT / "build" / "sim_co", "dc_unit": ROOT / "build" / f"sim_dc_zmax{ZMAX}",
+                     "sc_unit": ROOT / "build" / "sim_sc"}.get(
             kind, SCRATCH / ("baseline_top_lib" if linked else "baseline_top"))
         found = run_tests(tests, ROOT, build_dir, ctx, library if linked else None)
         return {(test, linked): found[test] for test in tests}

@@ -6,4 +6,7 @@ KNOWN_ISSUES = {
                                    "specification does not state the codeword rate up to which they do",
     "dc_turnaround": "decoder slot turnaround is 24 cycles (102 cycles per floor codeword) against the "
                      "planned 20 (101), because the load command follows the stop decision",
+    "sc_high_water": "with the ingest level held at or above the high-water mark, codewords loaded after a round of "
+                     "stops pass boundary after boundary without a forced stop, against the iteration scheduler "
+                     "rule of the design description",
 }

@@ -1,0 +1,497 @@
+"""Rule checker for the iteration scheduler, fed with the unit's ports once per cycle."""
+
+from dataclasses import dataclass, field
+from itertools import permutations
+
+ONE_ITER = 16
+DEC_SLOTS = 4
+
+# Cycles a slot counts as loading after its load command. The checker takes
+# the count as uncertain a few cycles either side, and takes a slot as
+# certainly stopping for a few cycles after its stop decision.
+LOADING = 20
+LOADING_SLACK = 3
+STOPPING = 4
+
+# A state set larger than this means the checker has lost track.
+MAX_BRANCHES = 256
+
+CWD_FIELDS = {"tag": (0, 7), "idx": (7, 16), "onu": (23, 8), "burst": (31, 16), "cslot": (47, 1),
+              "last": (48, 1), "p": (49, 16), "s": (65, 16), "k": (81, 16), "n": (97, 16)}
+
+
+def cwd_field(word, name):
+    lsb, width = CWD_FIELDS[name]
+    return (word >> lsb) & ((1 << width) - 1)
+
+
+def pack_cwd(**fields):
+    word = 0
+    for name, value in fields.items():
+        lsb, width = CWD_FIELDS[name]
+        assert 0 <= value < (1 << width), name
+        word |= value << lsb
+    return word
+
+
+def pages_needed(cwd, page_bits):
+    info = cwd_field(cwd, "k") - cwd_field(cwd, "s")
+    return -(-info // page_bits)
+
+
+def drr_evaluate(deficits, onu, quantum):
+    """Whether a request of onu wins the round robin, and the deficits after the evaluation (before the grant)."""
+    deficits = dict(deficits)
+    if onu not in deficits:
+        for other in deficits:
+            deficits[other] = quantum
+        deficits[onu] = quantum
+        return True, deficits
+    if deficits[onu] > 0:
+        return True, deficits
+    if not any(value > 0 for other, value in deficits.items() if other != onu):
+        for other in deficits:
+            deficits[other] += quantum
+        return True, deficits
+    return False, deficits
+
+
+def frozen(deficits):
+    return frozenset(deficits.items())
+
+
+@dataclass
+class RuleSlot:
+    state: str = "idle"
+    onu: int = 0
+    tag: int = 0
+    key: tuple = ()
+    count: int = 0
+    load_cycle: int = -1000
+    stop_cycle: int = -1000
+    last_bnd: int = -1000
+    past_floor: bool = False
+    history: list = field(default_factory=list)
+
+    def count_at(self, cycle):
+        """Iterations completed at cycle, or None when the slot did not hold this codeword then."""
+        if self.load_cycle > cycle:
+            return None
+        count = 0
+        for when, value in self.history:
+            if when <= cycle:
+                count = value
+        return count
+
+
+@dataclass
+class Decision:
+    cycle: int
+    slot: int
+    onu: int
+    key: tuple
+    iters: int
+    clean: bool
+    stop: bool
+    reason: str
+
+
+class Rules:
+    """Checks every admission, iteration decision and pool change against the scheduler's rules.
+
+    Where the documents leave a cycle or an order open, the checker keeps
+    every reading that they allow and fails only when none of them fits:
+    the ingest level may be that of either of the two cycles before the
+    answer, the pool may change up to three cycles after its event, and the
+    round robin state is a set of candidate states.
+    """
+
+    def __init__(self, log, page_bits):
+        self.log = log
+        self.page_bits = page_bits
+        self.errors = []
+        self.decisions = []
+        self.admissions = []
+        self.forced = []
+        self.refusals = {}
+        self.grants = {}
+        self.reset_exercised = 0
+        self.samples = []
+        self.reset()
+
+    def reset(self):
+        self.slots = [RuleSlot() for _ in range(DEC_SLOTS)]
+        self.pool = 0
+        self.pending = []
+        self.drr = {frozenset()}
+        self.had_entry = set()
+        self.window = None
+
+    def fail(self, cycle, text):
+        message = f"cycle {cycle}: {text}"
+        self.log.error(message)
+        if len(self.errors) < 50:
+            self.errors.append(message)
+
+    # per cycle
+    def step(self, cycle, sample):
+        self.samples.append(sample)
+        if len(self.samples) > 5:
+            self.samples.pop(0)
+        if not sample.rst_n:
+            for name in ("admit", "load_valid", "alloc_valid", "dec_valid"):
+                if getattr(sample, name):
+                    self.fail(cycle, f"{name} asserted during reset")
+            if sample.pool:
+                self.fail(cycle, f"pool level {sample.pool} during reset")
+            self.reset()
+            return
+        previous = self.samples[-2] if len(self.samples) > 1 else None
+        if previous is not None and not previous.rst_n:
+            previous = None
+
+        self.admission(cycle, sample, previous)
+        self.answers(cycle, sample, previous)
+        self.aborts(cycle, sample)
+        self.match_pool(cycle, sample)
+        self.watch_high(cycle, sample)
+
+    # admission
+    def ready(self, sample):
+        return (sample.rst_n and sample.head_valid and not (sample.aborted >> cwd_field(sample.head_cwd, "tag")) & 1
+                and sample.slot_free and sample.desc_avail
+                and sample.pages_free >= pages_needed(sample.head_cwd, self.page_bits))
+
+    @staticmethod
+    def same_head(first, second):
+        return (first.head_valid and second.head_valid and first.head_slot == second.head_slot
+                and first.head_cwd == second.head_cwd)
+
+    def admission(self, cycle, s, previous):
+        pulses = (s.admit, s.load_valid, s.alloc_valid)
+        if any(pulses) and not all(pulses):
+            self.fail(cycle, f"admit, load and alloc pulses differ: {pulses}")
+        if s.admit:
+            dslot = s.load_dslot
+            if previous is None:
+                self.fail(cycle, "admission in the first cycle after reset, with no decision cycle before it")
+            else:
+                d = previous
+                need = pages_needed(d.head_cwd, self.page_bits)
+                if not d.head_valid:
+                    self.fail(cycle, "admission without a head in the decision cycle")
+                elif (d.aborted >> cwd_field(d.head_cwd, "tag")) & 1:
+                    self.fail(cycle, f"admitted a head whose tag {cwd_field(d.head_cwd, 'tag')} was aborted")
+                if not d.desc_avail:
+                    self.fail(cycle, "admission without a free descriptor")
+                if d.pages_free < need:
+                    self.fail(cycle, f"admission with {d.pages_free} free pages, {need} needed")
+                if not (d.slot_free >> dslot) & 1 or not (s.slot_free >> dslot) & 1:
+                    self.fail(cycle, f"load into decoder slot {dslot}, which was not free")
+                if not self.same_head(d, s):
+                    self.fail(cycle, "admission pulse although the ingest head changed after the decision")
+                if d.admit:
+                    self.fail(cycle, "admissions in two consecutive cycles")
+            if self.slots[dslot].state == "run":
+                self.fail(cycle, f"load into decoder slot {dslot}, which still runs a codeword")
+            checks = (("load_islot", s.load_islot, s.head_slot), ("load_cwd", s.load_cwd, s.head_cwd),
+                      ("load_desc", s.load_desc, s.next_desc), ("alloc_cwd", s.alloc_cwd, s.head_cwd),
+                      ("alloc_pages", s.alloc_pages, pages_needed(s.head_cwd, self.page_bits)))
+            for name, seen, expected in checks:
+                if seen != expected:
+                    self.fail(cycle, f"{name} is {seen:#x}, expected {expected:#x}")
+            slot = self.slots[dslot]
+            self.linger_slot(slot)
+            self.slots[dslot] = RuleSlot(state="run", onu=cwd_field(s.load_cwd, "onu"),
+                                         tag=cwd_field(s.load_cwd, "tag"),
+                                         key=(cwd_field(s.load_cwd, "burst"), cwd_field(s.load_cwd, "idx")),
+                                         load_cycle=cycle, last_bnd=cycle)
+            self.pending.append((cycle, "gain", s.credit))
+            self.admissions.append((cycle, dslot, self.slots[dslot].key))
+
+        if len(self.samples) >= 3:
+            first, second, third = self.samples[-3:]
+            if (self.ready(first) and self.ready(second) and self.same_head(first, second)
+                    and self.same_head(second, third) and not (first.admit or second.admit or third.admit)):
+                self.fail(cycle, "head not admitted although a decoder slot, a descriptor and the pages were free "
+                                 "for two cycles")
+
+    # iteration decisions
+    def answers(self, cycle, s, previous):
+        boundary = previous if previous is not None and previous.bnd_valid else None
+        if s.dec_valid and boundary is None:
+            self.fail(cycle, f"decision for slot {s.dec_dslot} without a boundary in the cycle before")
+            return
+        if boundary is not None and not s.dec_valid:
+            self.fail(cycle, f"no decision one cycle after the boundary of slot {boundary.bnd_dslot}")
+            return
+        if boundary is None:
+            return
+        if s.dec_dslot != boundary.bnd_dslot:
+            self.fail(cycle, f"decision for slot {s.dec_dslot}, boundary was slot {boundary.bnd_dslot}")
+            return
+        self.decide(cycle, boundary, s)
+
+    def levels(self):
+        """Ingest levels of the boundary cycle and the one before it."""
+        return [sample.level for sample in self.samples[-3:-1] if sample.rst_n] or [self.samples[-1].level]
+
+    def corrections(self, cycle):
+        """Fewest and most decoder slots that the high-water rule can take off the ingest level."""
+        least = most = 0
+        for slot in self.slots:
+            if slot.state == "run":
+                age = cycle - slot.load_cycle
+                if LOADING_SLACK - 1 <= age < LOADING - LOADING_SLACK:
+                    least += 1
+                if -1 <= age <= LOADING + LOADING_SLACK:
+                    most += 1
+            else:
+                most += 1
+                if slot.state == "stopped" and 0 <= cycle - slot.stop_cycle <= STOPPING:
+                    least += 1
+        return least, most
+
+    def effective(self, cycle, levels):
+        least, most = self.corrections(cycle)
+        return min(levels) - most, max(levels) - least
+
+    def victim_rivals(self, dslot, iters):
+        """Other running slots that had more iterations than iters throughout the stopped slot's last iteration."""
+        since = self.slots[dslot].last_bnd
+        rivals = []
+        for other, slot in enumerate(self.slots):
+            if other == dslot or slot.state != "run":
+                continue
+            count = slot.count_at(since)
+            if count is not None and count > iters:
+                rivals.append((other, count))
+        return rivals
+
+    def pool_bounds(self, pool_max):
+        grants = sum(1 for _, kind, _ in self.pending if kind == "grant")
+        gains = sum(amount for _, kind, amount in self.pending if kind == "gain")
+        return self.pool - ONE_ITER * grants, min(pool_max, self.pool + gains)
+
+    def decide(self, cycle, b, s):
+        dslot, iters, clean, stop = b.bnd_dslot, b.bnd_iters, bool(b.bnd_clean), bool(s.dec_stop)
+        slot = self.slots[dslot]
+        if slot.state != "run":
+            self.fail(cycle, f"testbench: boundary of decoder slot {dslot}, which holds no running codeword")
+            return
+        if iters != slot.count + 1:
+            self.fail(cycle, f"testbench: slot {dslot} reported iteration {iters} after {slot.count}")
+        levels = self.levels()
+        reason = "continue"
+
+        if clean:
+            reason = "converged"
+            if not stop:
+                self.fail(cycle, f"slot {dslot} continued after a clean iteration {iters}")
+            if iters < s.floor:
+                self.pending.append((cycle, "gain", ONE_ITER * (s.floor - iters)))
+        elif iters < s.floor:
+            if stop:
+                reason = "forced"
+                low, high = self.effective(cycle - 1, levels)
+                if high < s.high:
+                    self.fail(cycle, f"slot {dslot} stopped at iteration {iters}, below the floor {s.floor}, while "
+                                     f"the ingest level (levels {levels}, at most {high} after the correction) was "
+                                     f"under the high-water mark {s.high}")
+                rivals = self.victim_rivals(dslot, iters)
+                if rivals:
+                    self.fail(cycle, f"forced stop of slot {dslot} at iteration {iters} while slots {rivals} "
+                                     "had more iterations")
+                self.forced.append((cycle, dslot, iters, slot.key))
+        else:
+            reason = self.request(cycle, dslot, slot, iters, stop, levels, s)
+
+        self.decisions.append(Decision(cycle, dslot, slot.onu, slot.key, iters, clean, stop, reason))
+        if stop:
+            slot.state = "stopped"
+            slot.stop_cycle = cycle
+            slot.count = iters
+            self.window = None
+            if iters >= s.floor or slot.past_floor:
+                self.drop_if_idle(slot)
+        else:
+            slot.count = iters
+            slot.history.append((cycle, iters))
+            if iters >= s.floor:
+                slot.past_floor = True
+            if self.window is not None and cycle >= self.window[0] + 3:
+                self.window[2].add(dslot)
+        slot.last_bnd = cycle
+
+    def request(self, cycle, dslot, slot, iters, stop, levels, s):
+        onu = slot.onu
+        cap_ok = iters < s.cap
+        pool_low, pool_high = self.pool_bounds(s.pool_max)
+        _, high = self.effective(cycle - 1, levels)
+        forced_possible = high >= s.high and not self.victim_rivals(dslot, iters)
+        certain = cap_ok and pool_low >= ONE_ITER and max(levels) < s.soft and not forced_possible
+        refused = not cap_ok or pool_high < ONE_ITER or min(levels) >= s.soft
+
+        if not stop:
+            if not cap_ok:
+                self.fail(cycle, f"slot {dslot} granted iteration {iters + 1} past the cap {s.cap}")
+            if pool_high < ONE_ITER:
+                self.fail(cycle, f"slot {dslot} granted an iteration with the pool at most {pool_high}")
+            if min(levels) >= s.soft:
+                self.fail(cycle, f"slot {dslot} granted an iteration with the ingest level {levels} at or above "
+                                 f"the soft mark {s.soft}")
+            after = set()
+            for state in self.drr:
+                wins, deficits = drr_evaluate(dict(state), onu, s.quantum)
+                if wins:
+                    deficits[onu] -= 1
+                    after.add(frozen(deficits))
+            if not after:
+                self.fail(cycle, f"ONU {onu} (slot {dslot}) granted iteration {iters + 1} although it loses the "
+                                 f"round robin in every state {self.describe_drr()}")
+                for state in self.drr:
+                    deficits = dict(state)
+                    deficits[onu] = max(0, deficits.get(onu, s.quantum) - 1)
+                    after.add(frozen(deficits))
+            if not any(onu in dict(state) for state in self.drr) and onu in self.had_entry and all(
+                    any(value > 0 for other, value in state if other != onu) for state in self.drr):
+                self.reset_exercised += 1
+            self.set_drr(cycle, after)
+            self.had_entry.add(onu)
+            self.pending.append((cycle, "grant", ONE_ITER))
+            self.grants[onu] = self.grants.get(onu, 0) + 1
+            return "granted"
+
+        after = set()
+        for state in self.drr:
+            wins, deficits = drr_evaluate(dict(state), onu, s.quantum)
+            if certain and wins:
+                continue
+            after.add(state)
+            if not certain:
+                after.add(frozen(deficits))
+        if not after:
+            self.fail(cycle, f"slot {dslot} (ONU {onu}) refused iteration {iters + 1} although the cap {s.cap}, "
+                             f"the pool (at least {pool_low}), the ingest level {levels} under the soft mark {s.soft} "
+                             f"and the round robin {self.describe_drr()} all allow it")
+            after = set(self.drr)
+        self.set_drr(cycle, after)
+        if not cap_ok:
+            reason = "cap"
+        elif refused and pool_high < ONE_ITER:
+            reason = "pool"
+        elif refused:
+            reason = "soft"
+        elif certain:
+            reason = "round robin"
+        else:
+            reason = "refused"
+        self.refusals[reason] = self.refusals.get(reason, 0) + 1
+        return reason
+
+    def set_drr(self, cycle, states):
+        if len(states) > MAX_BRANCHES:
+            self.fail(cycle, f"checker: {len(states)} candidate round robin states")
+            states = set(list(states)[:MAX_BRANCHES])
+        self.drr = states
+
+    def describe_drr(self):
+        return sorted(sorted(state) for state in self.drr)[:4]
+
+    def drop_if_idle(self, slot, maybe=False):
+        onu = slot.onu
+        if any(other is not slot and other.state == "run" and other.past_floor and other.onu == onu
+               for other in self.slots):
+            return
+        dropped = {frozenset(item for item in state if item[0] != onu) for state in self.drr}
+        self.drr = (self.drr | dropped) if maybe else dropped
+
+    def linger_slot(self, slot):
+        # An aborted codeword ends without a decision, so its ONU may leave the
+        # round robin at the abort or only when the slot is reloaded.
+        if slot.state == "aborted" and slot.past_floor:
+            self.drop_if_idle(slot, maybe=True)
+
+    def aborts(self, cycle, s):
+        for dslot, slot in enumerate(self.slots):
+            if slot.state != "run" or not (s.aborted >> slot.tag) & 1:
+                continue
+            if s.bnd_valid and s.bnd_dslot == dslot:
+                continue
+            slot.state = "aborted"
+            slot.stop_cycle = cycle
+            self.window = None
+            if slot.past_floor:
+                self.drop_if_idle(slot, maybe=True)
+
+    # pool
+    @staticmethod
+    def pool_after(start, events, pool_max):
+        """Every pool level that the events can leave, in any order, with no grant taken below one iteration."""
+        reached = set()
+        for order in permutations(events):
+            value = start
+            for _, kind, amount in order:
+                if kind == "grant":
+                    if value < ONE_ITER:
+                        break
+                    value -= ONE_ITER
+                else:
+                    value = min(value + amount, pool_max)
+            else:
+                reached.add(value)
+        return reached
+
+    def match_pool(self, cycle, s):
+        """Take the pool reading as some of the pending events applied.
+
+        The events of one cycle need not show in one cycle, so any subset
+        can be the one applied. We prefer the subset with the fewest events
+        of the last two cycles and then the most older ones, so that a credit
+        lost to saturation is taken as applied only once it is old.
+        """
+        seen = s.pool
+        if seen > s.pool_max:
+            self.fail(cycle, f"pool level {seen} above the maximum {s.pool_max}")
+        if len(self.pending) > 8:
+            self.fail(cycle, f"pool level {seen} has not followed {len(self.pending)} events")
+            self.pool, self.pending = seen, []
+            return
+        best = None
+        for mask in range(1 << len(self.pending)):
+            chosen = [event for bit, event in enumerate(self.pending) if (mask >> bit) & 1]
+            if seen not in self.pool_after(self.pool, chosen, s.pool_max):
+                continue
+            young = sum(1 for when, _, _ in chosen if when >= cycle - 1)
+            score = (-young, len(chosen) - young)
+            if best is None or score > best[0]:
+                best = (score, mask)
+        if best is None:
+            self.fail(cycle, f"pool level {seen}, expected {self.pool} with pending events {self.pending}")
+            self.pool, self.pending = seen, []
+            return
+        self.pool = seen
+        self.pending = [event for bit, event in enumerate(self.pending) if not (best[1] >> bit) & 1]
+        stale = [event for event in self.pending if event[0] < cycle - 3]
+        if stale:
+            self.fail(cycle, f"pool level {seen} does not show the events {stale}")
+            self.pending = [event for event in self.pending if event not in stale]
+
+    # high-water mark
+    def watch_high(self, cycle, s):
+        levels = self.levels()
+        low, _ = self.effective(cycle, levels)
+        running = {dslot for dslot, slot in enumerate(self.slots) if slot.state == "run"}
+        if low < s.high or not running:
+            self.window = None
+            return
+        if self.window is None:
+            self.window = (cycle, running, set())
+            return
+        start, needed, passed = self.window
+        needed &= running
+        if needed and needed <= passed:
+            self.fail(cycle, f"ingest level at or above the high-water mark {s.high} since cycle {start} "
+                             f"(levels {levels}, at least {low} after the correction) and slots {sorted(needed)} "
+                             "each passed a boundary, but none was stopped")
+            self.window = None
