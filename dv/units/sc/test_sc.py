@@ -692,6 +692,14 @@ async def test_pool_accounting(dut):
     expect(bench, final_iters(last) == [1] and pool == 40 + 48, f"pool {pool} after a codeword converging at 1, "
                                                                 f"expected 88")
 
+    # a credit that ends one above the maximum
+    bench.set_budget(credit=13, pool_max=100)
+    await bench.cycles(4)
+    bench.burst(onu=3, converges=4, iter_time=16)
+    await bench.drain()
+    pool = bench.read("sc_rg_pool_level")
+    expect(bench, pool == 100, f"pool {pool} after 88 + 13, expected the maximum 100")
+
     # credits alone saturate at a maximum below one credit
     bench.set_budget(credit=4095, pool_max=100)
     await bench.cycles(4)
