@@ -812,8 +812,8 @@ async def fairness_round(bench, onus, extra_pool, iter_time=16):
             made += bench.burst(onu=onu, iter_time=iter_time, fill=0)
     await bench.drain()
     granted = {onu: bench.rules.grants.get(onu, 0) - before.get(onu, 0) for onu in onus}
-    floor_cycles = [c.admit_cycle for c in made]
-    return granted, max(floor_cycles) - min(floor_cycles)
+    admitted = [c.admit_cycle for c in made]
+    return granted, max(admitted) - min(admitted)
 
 
 @cocotb.test()
@@ -869,7 +869,7 @@ class Traffic:
     gap: tuple = (20, 120)
     burst: tuple = (1, 3)
     iter_times: tuple = (16, 32, 48)
-    abort_rate: float = 0.02
+    abort_rate: float = 0.1
     stalls: bool = True
 
 
@@ -890,7 +890,7 @@ async def random_traffic(bench, traffic, cycles):
                 codeword.converges = rng.randint(1, budget.floor)
             elif roll < 0.6:
                 codeword.converges = rng.randint(budget.floor + 1, min(ITER_MAX, budget.cap + 2))
-        if rng.random() < traffic.abort_rate * 5:
+        if rng.random() < traffic.abort_rate:
             live = [c for c in bench.codewords if not c.done and c.outcome == ""]
             if live:
                 bench.abort(rng.choice(live).tag)
@@ -977,4 +977,4 @@ async def test_random_tight_pool(dut):
 async def test_random_many_onus(dut):
     """Eight ONUs with aborts, a quantum of 2 and a soft mark low enough to move the level around it."""
     await random_test(dut, "many_onus", Budget(floor=6, cap=20, credit=40, pool_max=2048, soft=2, high=9, quantum=2),
-                      Traffic(onus=8, gap=(20, 100), abort_rate=0.06))
+                      Traffic(onus=8, gap=(20, 100), abort_rate=0.3))
