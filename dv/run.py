@@ -66,6 +66,21 @@ CI_TESTS = [
 TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs")
                if (DV / "tests" / f"{m}.py").exists()]
 
+# Inter-unit nets of nh_top that tests watch, read only, to see in which stage
+# an abort or a reset landed.
+WATCHED = {"nh_top": [
+    "gs_co_valid", "gs_co_open", "gs_co_tag", "co_gs_evt_valid", "co_gs_evt_kind", "co_gs_evt_tag",
+    "gs_abort_valid", "gs_abort_tag", "gs_abort_cause", "gs_tag_aborted",
+    "co_ig_valid", "co_ig_tag", "co_ig_first", "co_ig_last",
+    "ig_sc_head_valid", "ig_sc_head_slot", "ig_sc_head_cwd", "ig_sc_level", "ig_slot_busy", "ig_slot_tags",
+    "sc_ig_admit", "sc_dc_load_valid", "sc_dc_load_dslot", "sc_dc_load_islot", "sc_dc_load_cwd",
+    "sc_dc_load_desc", "sc_dc_dec_valid", "sc_dc_dec_dslot", "sc_dc_dec_stop", "sc_ro_alloc_valid",
+    "dc_sc_slot_free", "dc_sc_bnd_valid", "dc_sc_bnd_dslot", "dc_sc_bnd_iters", "dc_sc_bnd_clean",
+    "dc_ig_rd_valid", "dc_ig_rd_slot", "dc_ig_release_valid", "dc_ig_release_slot",
+    "dc_ro_wr_valid", "dc_ro_wr_desc", "dc_ro_wr_page", "dc_ro_done_valid", "dc_ro_done_desc",
+    "dc_ro_done_iters", "dc_ro_done_aborted", "ro_gs_release_valid", "ro_gs_release_tag",
+]}
+
 # Peak memory of one Verilator build and compile, in GB, used to decide how
 # many builds can overlap.
 BUILD_MEMORY = {"nh_top": 3.0, "nh_dc": 3.0, "nh_co": 1.0}
@@ -187,7 +202,8 @@ def port_config(top, sources, build_dir):
     config = Path(build_dir) / "ports.vlt"
     config.parent.mkdir(parents=True, exist_ok=True)
     config.write_text("`verilator_config\n" +
-                      "".join(f'public_flat_rw -module "{top}" -var "{name}"\n' for name in names))
+                      "".join(f'public_flat_rw -module "{top}" -var "{name}"\n' for name in names) +
+                      "".join(f'public_flat_rd -module "{top}" -var "{name}"\n' for name in WATCHED.get(top, ())))
     return config
 
 

@@ -269,6 +269,8 @@ class SoftDriver(Agent):
         self.next_word = 0
         self.next_frame_start = 0
         self.frame_listeners = []
+        self.hold_word = None
+        self.push = False
         dut = self.dut
         dut.soft_valid.value = 0
         dut.soft_frame_start.value = 0
@@ -278,6 +280,12 @@ class SoftDriver(Agent):
         self.epoch = epoch
         self.next_word = 0
         self.next_frame_start = first_frame_start
+        self.hold_word = None
+
+    def release(self):
+        """End a hold and present the held word in the next cycle, whatever the valid pattern."""
+        self.hold_word = None
+        self.push = True
 
     def frame_start_after(self, w):
         """Word index of the first frame start at or after word w, with the current frame length."""
@@ -296,6 +304,10 @@ class SoftDriver(Agent):
             if valid:
                 dut.soft_llr.value = self.garbage[self.engine.cycle % 4]
             return
+        if self.hold_word is not None and self.next_word >= self.hold_word:
+            valid = False
+        elif self.push:
+            valid, self.push = True, False
         if not valid:
             dut.soft_valid.value = 0
             dut.soft_frame_start.value = int(self.rng.random() < 0.05)
@@ -332,6 +344,7 @@ class OutputSink(Agent):
         self.records = Queue()
         self.on_record = None
         self.count = 0
+        self.forced = {}
         self.dut.out_tready.value = 0
 
     def reset_cut(self):
@@ -351,6 +364,7 @@ class OutputSink(Agent):
             ready = 0
         else:
             ready = int(self.rng.random() < self.ready_prob)
+        ready = self.forced.pop(self.engine.cycle, ready)
         self.ready = ready
         self.dut.out_tready.value = ready
 

@@ -169,13 +169,15 @@ class Env:
         while self.engine.in_reset:
             await RisingEdge(self.dut.clk)
 
-    async def reset(self, reset_cycles=None, during=None):
+    async def reset(self, reset_cycles=None, during=None, now=False):
         """Assert rst_n at a random point of a cycle, in the middle of whatever is going on.
 
         during runs once the new epoch exists and rst_n is low, so that what it
-        queues is offered in the first cycle after reset.
+        queues is offered in the first cycle after reset. With now, rst_n falls
+        in the current cycle instead of the next one.
         """
-        await RisingEdge(self.dut.clk)
+        if not now:
+            await RisingEdge(self.dut.clk)
         await Timer(self.random.randint(100, PERIOD_PS - 100), unit="ps")
         self.dut.rst_n.value = 0
         self.engine.assert_reset()
