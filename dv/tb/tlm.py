@@ -91,6 +91,8 @@ class BurstPrediction:
     lock: int = -1
     cause: int = 0
     collision_word: int = -1
+    dequeued: int = -1
+    cut_by_reset: bool = False
     layout: object = None
     codewords: list = field(default_factory=list)
 
@@ -107,6 +109,8 @@ class BurstPrediction:
         text += f" burst {self.burst} count {self.count}"
         if self.late:
             return text + " late"
+        if self.cut_by_reset:
+            return text + " cut by reset before its start"
         if self.lock < 0:
             return text + f" window {self.window} miss"
         text += f" lock bit {self.lock} (word {self.lock // LANES} lane {self.lock % LANES})"
@@ -191,6 +195,7 @@ class Tlm:
         preds = []
         burst = 0
         previous = None
+        previous_dequeued = -1
         for g in (g for g in log.grants if g.cycle >= 0):
             p = BurstPrediction(grant=g, accepted=False)
             preds.append(p)
@@ -223,7 +228,9 @@ class Tlm:
                 p.layout = cut(code.n, code.k, prof.puncture, prof.shorten, g.words)
                 if p.layout.count == 0 or p.layout.count > 65535:
                     reason = "no codeword or too many"
-            if not reason and previous is not None:
+            # a start that a reset cut off leaves the order check undecided
+            cut_off = future and target is None and log.closed
+            if not reason and previous is not None and not cut_off:
                 reason = self.order_check(previous, p)
             if reason:
                 p.reason = reason
@@ -237,33 +244,48 @@ class Tlm:
             previous = p
 
             # opened or late
-            if target is None:
+            if cut_off:
+                p.cut_by_reset = True
+                p.dequeued = float("inf")
+            elif target is None:
                 p.late = True
+                p.dequeued = max(g.cycle, previous_dequeued)
             else:
                 lead = log.word_cycle[target] - g.cycle
                 if lead >= GRANT_LEAD:
                     p.opened = True
+                    p.dequeued = log.word_cycle[target]
                 else:
                     raise StimulusError(f"{p.describe()} accepted {lead} cycles before its start word")
+            previous_dequeued = p.dequeued
 
         self.windows(preds)
         return preds
 
     def order_check(self, prev, p):
-        """Reject when the predecessor's window has not opened and this start is not after it."""
-        log = self.log
-        if prev.start >= 0:
-            opened_at = log.word_cycle[prev.start]
-            if opened_at < p.grant.cycle - OPEN_SETTLE:
+        """Reject when the predecessor still waits in the queue and this start is not after it.
+
+        A predecessor stops waiting when its window opens, or when it reaches
+        the head of the queue with its start in the past and is found late.
+        """
+        cycle = p.grant.cycle
+        if prev.opened:
+            if prev.dequeued < cycle - OPEN_SETTLE:
                 return ""
-            settled = opened_at > p.grant.cycle + OPEN_SETTLE
+            waiting = prev.dequeued > cycle + OPEN_SETTLE
         else:
-            settled = True
-        after = p.start >= 0 and (prev.start < 0 or p.start > prev.start)
-        if after:
+            # found late at the head within the sequencer's pipeline, which
+            # the specification bounds by the grant lead
+            if prev.dequeued + GRANT_LEAD < cycle:
+                return ""
+            waiting = prev.dequeued > cycle
+        if p.start >= 0 and (prev.start < 0 or p.start > prev.start):
             return ""
-        if not settled:
-            raise StimulusError(f"order check of {p.describe()} depends on when its predecessor opens")
+        if not waiting:
+            raise StimulusError(f"order check of {p.describe()} depends on when its predecessor leaves the queue")
+        if p.start < 0 and prev.start < 0:
+            raise StimulusError(f"{p.describe()} and its waiting predecessor both start in the past, "
+                                "and the model does not order two past starts")
         return "start not after the predecessor's"
 
     def windows(self, preds):
