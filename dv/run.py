@@ -46,6 +46,9 @@ CI_TESTS = [
     "test_high_water_no_overflow",
     "test_shortening_sweep",
     "test_abort_in_payload",
+    "test_abort_stages",
+    "test_late_after_late",
+    "test_reset_midtraffic",
     "test_long_sink_stall",
     "test_slow_first_codeword",
     "test_high_water",
@@ -63,7 +66,7 @@ CI_TESTS = [
 ]
 
 # top-level test modules, each in dv/tests; test names are unique across them
-TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs")
+TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs", "test_abort")
                if (DV / "tests" / f"{m}.py").exists()]
 
 # Inter-unit nets of nh_top that tests watch, read only, to see in which stage
