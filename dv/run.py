@@ -49,6 +49,7 @@ CI_TESTS = [
     "test_abort_stages",
     "test_late_after_late",
     "test_reset_midtraffic",
+    "test_miss_then_min_guard",
     "test_long_sink_stall",
     "test_slow_first_codeword",
     "test_high_water",

@@ -910,3 +910,54 @@ async def test_reset_midtraffic(dut):
     for text in errors[:40]:
         env.log.error(text)
     assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+
+
+@cocotb.test()
+async def test_miss_then_min_guard(dut):
+    """Missed delimiters whose windows are still open when the next burst opens at minimum guard."""
+    code = r81(16)
+    env = await bring_up(dut, "test_miss_then_min_guard", [(0, code)])
+    fw = env.fw
+    await fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
+    await fw.set_profile(1, D64, max_err=8, window=16, code_slot=0)
+    await fw.write(rm.IRQ_ENABLE, rm.IRQ_MISS)
+    await env.cycles(60)
+
+    # The missed burst's window of 16 words outlasts its 8 payload words, so
+    # the next window, which opens at the word after the payload, closes it.
+    # The next preamble follows the missed payload within less than a word,
+    # as close as a delimiter ending in the next word allows. Each pair goes
+    # ahead of the grant lead, so that the lead does not widen the gap.
+    def placed(plan):
+        return next(start for start, llr in env.epoch.line.segments if llr is plan.image.llr)
+
+    pairs = []
+    for number in range(4):
+        missed = env.burst(60 + number, 1, code, 8, D64, window=16, corrupt=True, back_words=0, lead_words=40)
+        following = env.burst(70 + number, 0, code, 8 + number, D64, window=4, ebn0_db=5.0, back_words=2)
+        gap = placed(following) - placed(missed) - len(missed.image.llr)
+        pairs.append((missed, following, gap))
+        await settle_grants(env)
+    env.log.info("bits between a missed burst and the next: " + " ".join(str(gap) for _, _, gap in pairs))
+    await env.drain()
+    await env.check_statistics()
+    errors = env.check()
+
+    preds = {id(p.grant): p for p in env.predictions}
+    for missed, following, gap in pairs:
+        miss, good = preds[id(missed.txn)], preds[id(following.txn)]
+        if miss.cause != rm.CAUSE_MISS or miss.window is None or miss.window[1] != following.open_word:
+            errors.append(f"stimulus: the next window does not close the missed one: {miss.describe()}")
+        if not 0 <= gap < LANES or following.open_word != missed.last_word + 1:
+            errors.append(f"stimulus: {gap} bits between the bursts, next window at word {following.open_word}, "
+                          f"missed payload ending at word {missed.last_word}")
+        recs = [rec for rec in env.epoch.records if rec.burst == good.burst]
+        if good.cause != rm.CAUSE_NONE or len(recs) != good.count or any(rec.aborted for rec in recs):
+            errors.append(f"burst after the miss not decoded in full: {good.describe()}")
+    misses = await fw.read(rm.CNT_MISS)
+    status = await fw.read(rm.IRQ_STATUS)
+    if misses != len(pairs) or status != rm.IRQ_MISS or not read_int(dut.irq):
+        errors.append(f"CNT_MISS {misses}, IRQ_STATUS {status:#x}, irq {read_int(dut.irq)} after {len(pairs)} misses")
+    for text in errors[:40]:
+        env.log.error(text)
+    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
