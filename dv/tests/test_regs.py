@@ -409,10 +409,8 @@ async def late_grant(env, onu, code):
     """A grant on profile 0 whose start has passed, followed by a plain burst.
 
     We wait for every earlier window to open, because a waiting predecessor
-    with a later start would make the grant a rejection. The testbench model
-    takes a late predecessor for a waiting one and rejects the next grant
-    whose start is in the past, so the plain burst stands between two late
-    grants.
+    with a later start would make the grant a rejection. Two late grants in
+    a row are the subject of test_late_after_late.
     """
     await settle_grants(env)
     await env.catch_up()
