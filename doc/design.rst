@@ -480,13 +480,28 @@ the boundary when all of these hold: the pool holds at least one iteration
 of the slots that are asking. A grant takes 16 from the pool. The pool gains
 ``SC_POOL_CREDIT`` per admitted codeword and ``16 * (SC_FLOOR - i)`` for a
 codeword that converges at iteration ``i`` below the floor, and saturates at
-``SC_POOL_MAX``. While the ingest level is at or above ``SC_HIGH_MARK``, the
-slot with the most iterations stops at its next boundary, and so on while the
-level stays high. The level used for this rule is the ingest level less the
-decoder slots that are already stopping, draining, unloading or loading,
-because each of them frees an ingest slot within one drain and load. Without
-that correction a second and third clean codeword would be stopped during the
-20 cycles in which the first stop has not yet lowered the level.
+``SC_POOL_MAX``.
+
+Forced stops work by marking decoder slots. In every cycle in which the net
+level is at or above ``SC_HIGH_MARK``, the scheduler marks one more slot, the
+unmarked running or loading slot with the most iterations (the lowest slot
+number on a tie). A marked slot stops at its next boundary, whatever its count,
+and its mark is cleared when it stops. The net level is the ingest level less
+one for each decoder slot that is loading, stopping, free and about to take the
+ingest head, or marked. A loading slot that is also marked counts twice. Each
+of these frees an ingest slot within one iteration, the drain and a load, so a
+codeword that lifts the level to the mark marks exactly one slot, and a level
+that keeps rising marks one slot per codeword. Without the correction, a second
+and third clean codeword would be stopped during the 20 cycles in which the
+first stop has not yet lowered the level.
+
+The mark stays with its slot until the boundary. Choosing the victim afresh in
+every cycle and stopping it only when its boundary comes does not hold the
+line, because among slots with equal counts the one that has just passed its
+boundary moves to the top, so the victim is nearly always a whole iteration
+away from its next boundary. With that rule, ``test_high_water_no_overflow``
+saw 79 of 90 boundaries of unconverged codewords continue while the level was
+at the mark, and ingest overflowed.
 
 The deficit round robin keeps, for each ONU with a slot past the floor, a
 deficit in iterations. A request wins if its ONU's deficit is above 0, or if
@@ -502,8 +517,12 @@ after its load command.
 
 The decoder delivers one floor codeword per 102 cycles at the 12-row code and
 ``ZMAX=256`` (four slots of 8 iterations of 48 cycles plus about 24 cycles of
-turnaround, against 101 and 20 in the plan). Codewords that arrive faster are stopped below the floor by the
-high-water mark, so the line never overflows.
+turnaround, against 101 and 20 in the plan), and one codeword per 18 cycles at
+one iteration each.
+
+The mark decision reads the ingest level and head, the slot states and the
+registered iteration counts, and its result is registered. Its path is a sum of
+eight bits, a compare and a four-way maximum of 6-bit counts.
 
 Reorder and delivery
 --------------------

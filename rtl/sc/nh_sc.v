@@ -47,6 +47,7 @@ module nh_sc #(
 
   localparam PBIT_W = $clog2(PAGE_BITS);
   localparam POOL_W = 16;
+  localparam LEAVE_W = $clog2(2 * DEC_SLOTS + 1);
   localparam ONE_ITER = 16;
 
   // Cycles from the load command until ingest has released the slot: one RAM
@@ -170,27 +171,32 @@ module nh_sc #(
   assign sc_ro_alloc_pages = admit_pages_q;
 
   // high water
-  // Slots that are loading or stopping each free an ingest slot within a drain
-  // and a load, so they are taken off the level before it is compared. A slot
-  // with its load command decided counts as loading already.
+  // Every decoder slot that is loading, stopping, about to take the head or
+  // marked for a forced stop frees an ingest slot soon, so each is taken off
+  // the level before it is compared. A loading slot that is also marked frees
+  // two.
   reg [DEC_SLOTS-1:0] slot_leaving;
   reg [DEC_SLOTS-1:0] slot_running;
-  reg [2:0] leaving_count;
+  reg [DEC_SLOTS-1:0] slot_marked_q;
+  reg [LEAVE_W-1:0] leaving_count;
   integer c;
 
   always @(*) begin
-    leaving_count = 3'd0;
+    leaving_count = {LEAVE_W{1'b0}};
     for (c = 0; c < DEC_SLOTS; c = c + 1) begin
       slot_leaving[c] = (slot_state_q[c] == SLOT_LOAD) || (slot_state_q[c] == SLOT_STOP) ||
-                        (admit_q && (admit_dslot_q == c[DSLOT_W-1:0]));
+                        (admit_q && (admit_dslot_q == c[DSLOT_W-1:0])) ||
+                        (!admit_q && ig_sc_head_valid && free_found && (free_slot == c[DSLOT_W-1:0]));
       slot_running[c] = (slot_state_q[c] == SLOT_LOAD) || (slot_state_q[c] == SLOT_RUN);
-      leaving_count = leaving_count + {2'b00, slot_leaving[c]};
+      leaving_count = leaving_count + {{(LEAVE_W - 1) {1'b0}}, slot_leaving[c]} +
+                      {{(LEAVE_W - 1) {1'b0}}, slot_marked_q[c]};
     end
   end
 
-  wire high_water = {1'b0, ig_sc_level} >= ({1'b0, rg_sc_high_mark} + {2'b00, leaving_count});
+  wire [LEVEL_W:0] high_level = {1'b0, rg_sc_high_mark} + {{(LEVEL_W - LEAVE_W + 1) {1'b0}}, leaving_count};
+  wire high_water = {1'b0, ig_sc_level} >= high_level;
 
-  // the running slot with the most iterations, lowest slot on a tie
+  // the unmarked running slot with the most iterations, lowest slot on a tie
   reg victim_found;
   reg [DSLOT_W-1:0] victim_slot;
   reg [ITER_W-1:0] victim_iters;
@@ -201,7 +207,8 @@ module nh_sc #(
     victim_slot  = {DSLOT_W{1'b0}};
     victim_iters = {ITER_W{1'b0}};
     for (v = 0; v < DEC_SLOTS; v = v + 1) begin
-      if (slot_running[v] && (!victim_found || (slot_iters_q[v] > victim_iters))) begin
+      if (slot_running[v] && !slot_marked_q[v] &&
+          (!victim_found || (slot_iters_q[v] > victim_iters))) begin
         victim_found = 1'b1;
         victim_slot  = v[DSLOT_W-1:0];
         victim_iters = slot_iters_q[v];
@@ -209,20 +216,18 @@ module nh_sc #(
     end
   end
 
-  reg force_q;
-  reg [DSLOT_W-1:0] force_slot_q;
+  // One slot is marked per cycle while the level stays high, and the mark
+  // counts as leaving from the next cycle. Waiting for each stop before
+  // marking the next one lets the level run away when codewords come faster
+  // than boundaries.
+  wire [DEC_SLOTS-1:0] mark_hot = (high_water && victim_found) ?
+      ({{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << victim_slot) : {DEC_SLOTS{1'b0}};
+
   reg soft_ok_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      force_q <= 1'b0;
-      force_slot_q <= {DSLOT_W{1'b0}};
-      soft_ok_q <= 1'b0;
-    end else begin
-      force_q <= high_water && victim_found;
-      force_slot_q <= victim_slot;
-      soft_ok_q <= ig_sc_level < rg_sc_soft_mark;
-    end
+    if (!rst_n) soft_ok_q <= 1'b0;
+    else soft_ok_q <= ig_sc_level < rg_sc_soft_mark;
   end
 
   // boundary decision
@@ -230,7 +235,7 @@ module nh_sc #(
 
   wire [DSLOT_W-1:0] bnd_slot = dc_sc_bnd_dslot;
   wire bnd_stopping = (slot_state_q[bnd_slot] == SLOT_STOP);
-  wire bnd_forced = force_q && (force_slot_q == bnd_slot);
+  wire bnd_forced = slot_marked_q[bnd_slot];
   wire bnd_floor = dc_sc_bnd_iters < rg_sc_floor;
   wire bnd_extra_ok = (dc_sc_bnd_iters < rg_sc_cap) && (pool_q >= ONE_ITER) && soft_ok_q;
   wire drr_win;
@@ -319,6 +324,7 @@ module nh_sc #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_seen_q <= {DEC_SLOTS{1'b0}};
+      slot_marked_q <= {DEC_SLOTS{1'b0}};
       for (k = 0; k < DEC_SLOTS; k = k + 1) begin
         slot_state_q[k] <= SLOT_FREE;
         slot_timer_q[k] <= {TIMER_W{1'b0}};
@@ -329,6 +335,7 @@ module nh_sc #(
     end else begin
       for (k = 0; k < DEC_SLOTS; k = k + 1) begin
         if (slot_state_q[k] != SLOT_FREE && !dc_sc_slot_free[k]) slot_busy_seen_q[k] <= 1'b1;
+        if (mark_hot[k]) slot_marked_q[k] <= 1'b1;
 
         case (slot_state_q[k])
           SLOT_LOAD: begin
@@ -339,12 +346,17 @@ module nh_sc #(
         endcase
 
         // an aborted codeword is ended by the decoder without a boundary
-        if (slot_running[k] && gs_tag_aborted[slot_tag_q[k]]) slot_state_q[k] <= SLOT_STOP;
+        if (slot_running[k] && gs_tag_aborted[slot_tag_q[k]]) begin
+          slot_state_q[k]  <= SLOT_STOP;
+          slot_marked_q[k] <= 1'b0;
+        end
 
         if (bnd_hot[k]) begin
           slot_iters_q[k] <= dc_sc_bnd_iters;
-          if (bnd_stop) slot_state_q[k] <= SLOT_STOP;
-          else if (slot_state_q[k] == SLOT_LOAD) slot_state_q[k] <= SLOT_RUN;
+          if (bnd_stop) begin
+            slot_state_q[k]  <= SLOT_STOP;
+            slot_marked_q[k] <= 1'b0;
+          end else if (slot_state_q[k] == SLOT_LOAD) slot_state_q[k] <= SLOT_RUN;
         end
 
         if (slot_state_q[k] != SLOT_FREE && slot_busy_seen_q[k] && dc_sc_slot_free[k]) begin
@@ -355,6 +367,7 @@ module nh_sc #(
         if (load_hot[k]) begin
           slot_state_q[k] <= SLOT_LOAD;
           slot_busy_seen_q[k] <= 1'b0;
+          slot_marked_q[k] <= 1'b0;
           slot_timer_q[k] <= {TIMER_W{1'b0}};
           slot_iters_q[k] <= {ITER_W{1'b0}};
           slot_onu_q[k] <= ig_sc_head_cwd[CWD_ONU_LSB+:ONU_W];

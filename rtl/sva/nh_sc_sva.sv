@@ -24,7 +24,9 @@ module nh_sc_sva (
     input wire        bnd_grant,
     input wire        bnd_forced,
     input wire        bnd_stopping,
-    input wire        soft_ok_q
+    input wire        soft_ok_q,
+    input wire        high_water,
+    input wire [ 3:0] slot_marked_q
 );
 
   default clocking cb @(posedge clk);
@@ -65,6 +67,16 @@ module nh_sc_sva (
   assert property (dc_sc_bnd_valid && (dc_sc_bnd_iters >= rg_sc_cap) &&
                    (dc_sc_bnd_iters >= rg_sc_floor) |=> sc_dc_dec_stop);
 
+  // forced stops
+  marked_slot_stops :
+  assert property (dc_sc_bnd_valid && bnd_forced |=> sc_dc_dec_stop);
+
+  one_mark_per_cycle :
+  assert property ($onehot0(slot_marked_q & ~$past(slot_marked_q)));
+
+  mark_only_at_high_water :
+  assert property ((slot_marked_q & ~$past(slot_marked_q)) != 4'd0 |-> $past(high_water));
+
   extra_needs_pool_and_soft_mark :
   assert property (bnd_grant |-> (sc_rg_pool_level >= 16'd16) && soft_ok_q &&
                    (dc_sc_bnd_iters < rg_sc_cap));
@@ -101,5 +113,7 @@ bind nh_sc nh_sc_sva u_sc_sva (
     .bnd_grant        (bnd_grant),
     .bnd_forced       (bnd_forced),
     .bnd_stopping     (bnd_stopping),
-    .soft_ok_q        (soft_ok_q)
+    .soft_ok_q        (soft_ok_q),
+    .high_water       (high_water),
+    .slot_marked_q    (slot_marked_q)
 );
