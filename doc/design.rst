@@ -518,7 +518,9 @@ after its load command.
 The decoder delivers one floor codeword per 102 cycles at the 12-row code and
 ``ZMAX=256`` (four slots of 8 iterations of 48 cycles plus about 24 cycles of
 turnaround, against 101 and 20 in the plan), and one codeword per 18 cycles at
-one iteration each.
+one iteration each. The rate up to which forced stops keep ingest from
+overflowing, and the reason, are given under Iteration budget in the interface
+specification.
 
 The mark decision reads the ingest level and head, the slot states and the
 registered iteration counts, and its result is registered. Its path is a sum of

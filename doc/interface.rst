@@ -355,6 +355,76 @@ one iteration of each other, the iterations past the floor granted to the two
 ONUs differ by at most one more than the larger number of those codewords that
 either ONU has.
 
+Decoder capacity
+~~~~~~~~~~~~~~~~
+
+Decoding costs the same for every codeword, whatever the number of bits it
+carries. One iteration of a code with ``M_b`` block rows takes ``4 * M_b``
+cycles of its decoder slot, because the four slots take turns cycle by cycle,
+and a slot loses a turnaround of ``T`` cycles between codewords for the drain
+and the next load. With all four slots busy, the decoder finishes one codeword
+of ``i`` iterations every ``(i * 4 * M_b + T) / 4`` cycles.
+
+.. list-table:: Decoder capacity on the 12-row code (``T = 24``)
+   :header-rows: 1
+
+   * - Iterations per codeword
+     - One codeword every
+   * - 8 (the default floor)
+     - 102 cycles
+   * - 1
+     - 18 cycles
+
+At 50 Gb/s a full codeword of the 12-row code at ``Z = 256`` arrives every 118
+cycles, so full codewords get the floor and the pool collects the difference. A
+burst's shortened last codeword costs as much as a full one, so short bursts
+raise the codeword rate without raising the bit rate. Back-to-back bursts of
+one full codeword and one just above ``N - K`` bring one codeword every 72 to
+88 cycles, which allows 5.5 to 6.8 iterations each.
+
+When codewords come faster than the floor allows, they queue in ingest and the
+two marks take effect in turn. While the ingest level (``STATUS`` bits 11:8) is
+at or above ``SC_SOFT_MARK``, no iteration past the floor is granted. While the
+level, less the decoder slots that are already on their way to free an ingest
+slot, is at or above ``SC_HIGH_MARK``, the scheduler marks decoder slots to
+stop at their next iteration boundary, one more slot in every such cycle, the
+one with the most iterations first. A codeword stopped this way ends below the
+floor, with ``failed`` set unless its last iteration was clean.
+
+Forced stops keep ingest from overflowing on the 12-row code while codewords
+start no faster than one every 24 cycles on average over any four consecutive
+codewords, that is, while the first and the fourth of any four consecutive
+codewords start at least 72 cycles apart. Two limits set this figure. The
+decoder cannot take more than one codeword every 18 cycles, at one iteration
+each. A forced stop also comes late, because a marked slot runs on to its next
+boundary, up to one iteration (48 cycles), and the codeword that takes its
+place leaves ingest about 24 cycles later. Up to 72 cycles therefore pass
+between the codeword that lifts the level to the mark and the ingest slot that
+its stop frees. Under steady load the level rests above the mark by the number
+of slots on their way out, and codewords that start close together must fit
+into the slots that are left. The figure keeps a margin of a third over the
+sustained limit for them, and at that rate a codeword still gets 1.5
+iterations on average. ``test_overflow_above_capacity`` runs this rate with
+987-bit codewords of the 12-row code at ``Z = 16`` and ``ZMAX=64`` and checks
+that nothing overflows (``make test TESTS=test_overflow_above_capacity``). A
+load at ``Z = 16`` reads fewer RAM words than at ``Z = 256``, so that run has a
+shorter turnaround than the figure assumes, and ``ZMAX=256`` was not run.
+
+Faster than that, ingest can overflow, and it always does once codewords come
+faster than one every 18 cycles for longer than the free ingest slots can
+absorb. A codeword that starts while all eight ingest
+slots are busy aborts its burst with cause overflow (see Aborts), the abort is
+counted in ``CNT_OVERFLOW``, and every codeword of the burst still gets exactly
+one record.
+
+``SC_HIGH_MARK`` defaults to 4, so four ingest slots are free when forced stops
+begin. The shortest codeword the line can carry (``N - K + 1`` = 3,073 bits on
+the 12-row code at ``Z = 256``) arrives every 22 cycles at 50 Gb/s, so four of
+them can start in the 72 cycles before the first forced stop frees a slot.
+``SC_SOFT_MARK`` defaults to 3, one below, so that the pool is no longer spent
+once codewords wait in ingest (one filling and two waiting), before any
+codeword is forced below the floor.
+
 Output packets
 --------------
 

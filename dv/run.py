@@ -44,6 +44,7 @@ CI_TESTS = [
     "test_sched_fairness_three_onus",
     "test_code_reload_traffic",
     "test_high_water_no_overflow",
+    "test_overflow_above_capacity",
     "test_shortening_sweep",
     "test_abort_in_payload",
     "test_long_sink_stall",

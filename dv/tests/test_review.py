@@ -819,6 +819,119 @@ async def test_short_burst_stress(dut):
     assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
 
 
+# Forced stops on the 12-row code hold ingest while any four consecutive
+# codewords start at least 72 cycles apart, and no forced stop keeps up with
+# more than one codeword every 18 cycles (one iteration per codeword).
+HOLD_WINDOW = 4
+HOLD_SPAN = 72
+ONE_ITERATION_CYCLES = 18
+
+
+def codeword_starts(env, plans, code, shorten):
+    """Cycles at which the first payload word of each codeword of the planned bursts was driven."""
+    starts = []
+    for plan in plans:
+        if plan.lock < 0:
+            continue
+        layout = cut(code.n, code.k, 0, shorten, plan.txn.words)
+        for index in range(layout.count):
+            starts.append(env.epoch.word_cycle[(plan.lock + 1 + layout.start(index)) // LANES])
+    return sorted(starts)
+
+
+@cocotb.test()
+async def test_overflow_above_capacity(dut):
+    """Short codewords within the stated rate, then faster than one iteration each allows, then within it again."""
+    code = codes.r81(min(16, ZMAX))
+    shorten = 37
+    env = await bring_up(dut, "test_overflow_above_capacity", [(0, code)], ready_prob=1.0, stall_prob=0.0,
+                         allow_overflow=True, allow_forced_stop=True)
+    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0, shorten=shorten)
+    await env.cycles(60)
+    n_tx = code.n - shorten
+
+    # (name, line rate, codewords per burst, bursts, first ONU, overflow expected)
+    phases = [
+        ("within the stated rate", 0.28, 2, 30, 0, False),
+        ("above capacity", FULL_RATE, 6, 12, 100, True),
+        ("within the stated rate again", 0.28, 2, 15, 150, False),
+    ]
+    errors = []
+    onus_of = {}
+    for name, rate, per_burst, bursts, first_onu, overload in phases:
+        env.pattern.rate = rate
+        words = -(-(per_burst * n_tx) // LANES)
+        before = await env.fw.read(rm.CNT_OVERFLOW)
+        plans = []
+        await back_to_back(env, bursts, lambda i: plans.append(
+            env.burst(first_onu + i, 0, code, words, D64, window=4, shorten=shorten, ebn0_db=4.5)))
+        await settle_grants(env)
+        await env.drain()
+        overflows = await env.fw.read(rm.CNT_OVERFLOW) - before
+        irq = await env.fw.read(rm.IRQ_STATUS)
+        await env.fw.write(rm.IRQ_STATUS, rm.IRQ_OVERFLOW)
+        onus_of[name] = set(range(first_onu, first_onu + bursts))
+
+        starts = codeword_starts(env, plans, code, shorten)
+        spans = [last - first for first, last in zip(starts, starts[HOLD_WINDOW - 1:])]
+        average = (starts[-1] - starts[0]) / (len(starts) - 1)
+        env.log.info(f"{name}: {len(starts)} codewords, {average:.1f} cycles apart on average, four "
+                     f"consecutive ones at least {min(spans)} cycles apart, {overflows} overflows")
+        if overload:
+            if average >= ONE_ITERATION_CYCLES:
+                errors.append(f"stimulus: {name}: codewords {average:.1f} cycles apart on average")
+            if not overflows:
+                errors.append(f"{name}: CNT_OVERFLOW did not rise")
+            if not irq & rm.IRQ_OVERFLOW:
+                errors.append(f"{name}: IRQ_STATUS {irq:#x} without the overflow bit")
+        else:
+            if min(spans) < HOLD_SPAN:
+                errors.append(f"stimulus: {name}: four codewords within {min(spans)} cycles")
+            if overflows:
+                errors.append(f"{name}: CNT_OVERFLOW rose by {overflows}")
+            if irq & rm.IRQ_OVERFLOW:
+                errors.append(f"{name}: IRQ_STATUS {irq:#x} with the overflow bit")
+
+    errors += env.check()
+    preds = env.predictions
+    records = env.epoch.records
+    want = sum(p.count for p in preds if p.accepted)
+    if len(records) != want:
+        errors.append(f"{len(records)} records, the model expects {want}")
+
+    # every overflow abort is counted once and falls in the fast phase
+    overflowed = {rec.burst for rec in records if rec.aborted and rec.cause == rm.CAUSE_OVERFLOW}
+    counted = await env.fw.read(rm.CNT_OVERFLOW)
+    if counted != len(overflowed):
+        errors.append(f"CNT_OVERFLOW reads {counted}, {len(overflowed)} bursts have overflow records")
+    stray = {rec.onu for rec in records if rec.aborted and rec.cause == rm.CAUSE_OVERFLOW}
+    stray -= onus_of["above capacity"]
+    if stray:
+        errors.append(f"overflow records of ONUs {sorted(stray)} outside the fast phase")
+
+    # the other abort counters stay as the model predicts
+    for register, cause in ((rm.CNT_MISS, rm.CAUSE_MISS), (rm.CNT_COLLISION, rm.CAUSE_COLLISION),
+                            (rm.CNT_LATE, rm.CAUSE_LATE)):
+        expected = sum(1 for p in preds if p.accepted and p.cause == cause)
+        got = await env.fw.read(register)
+        if got != expected:
+            errors.append(f"counter {register:#05x} reads {got}, the model expects {expected}")
+    rejected = await env.fw.read(rm.CNT_REJECT)
+    if rejected != sum(1 for p in preds if not p.accepted):
+        errors.append(f"CNT_REJECT reads {rejected}")
+    seen = len(env.engine.errors)
+    await env.check_statistics()
+    errors += env.engine.errors[seen:]
+
+    decoded = [rec for rec in records if not rec.aborted]
+    if decoded:
+        env.log.info(f"{len(decoded)} codewords decoded, average {np.mean([r.iters for r in decoded]):.2f} "
+                     f"iterations; {len(overflowed)} bursts aborted on overflow")
+    for text in errors[:40]:
+        env.log.error(text)
+    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+
+
 class CycleHook:
     """Runs callbacks in the drive phase of a given cycle, after every agent has driven."""
 
