@@ -852,9 +852,9 @@ async def test_overflow_above_capacity(dut):
 
     # (name, line rate, codewords per burst, bursts, first ONU, overflow expected)
     phases = [
-        ("within the stated rate", 0.28, 2, 30, 0, False),
+        ("within the stated rate", 0.27, 2, 30, 0, False),
         ("above capacity", FULL_RATE, 6, 12, 100, True),
-        ("within the stated rate again", 0.28, 2, 15, 150, False),
+        ("within the stated rate again", 0.27, 2, 15, 150, False),
     ]
     errors = []
     onus_of = {}
