@@ -404,8 +404,9 @@ its stop frees. Under steady load the level rests above the mark by the number
 of slots on their way out, and codewords that start close together must fit
 into the slots that are left. The figure keeps a margin of a third over the
 sustained limit for them, and at that rate a codeword still gets 1.5
-iterations on average. ``test_overflow_above_capacity`` runs this rate with
-987-bit codewords of the 12-row code at ``Z = 16`` and ``ZMAX=64`` and checks
+iterations on average. ``test_overflow_above_capacity`` runs 987-bit
+codewords of the 12-row code at ``Z = 16`` and ``ZMAX=64`` just inside this
+limit, with any four consecutive codewords at least 75 cycles apart, and checks
 that nothing overflows (``make test TESTS=test_overflow_above_capacity``). A
 load at ``Z = 16`` reads fewer RAM words than at ``Z = 256``, so that run has a
 shorter turnaround than the figure assumes, and ``ZMAX=256`` was not run.
