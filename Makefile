@@ -82,6 +82,15 @@ MUTANT_UNITS ?=
 mutants: $(VENV_STAMP)
 	$(VENV)/bin/python dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS)
 
+# equivalence proofs of the mutant rows whose waiver says they are proved,
+# two at a time, with one control row that must fail
+EQUIV_JOBS ?= 2
+
+equiv:
+	$(PYTHON) dv/mutants/equiv/equiv.py --jobs $(EQUIV_JOBS)
+
+.PHONY: equiv
+
 # synthesis
 # make synth maps every distinct module of the full-size design once: the
 # units and the decoder's sub-units on their own, then the decoder and the top

@@ -1,0 +1,392 @@
+#!/usr/bin/env python3
+"""Prove rows of the mutant table equivalent to the unmutated RTL with a sequential miter from reset."""
+
+import argparse
+import importlib.util
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+SCRATCH = ROOT / "build" / "equiv"
+PROVED = "proved equivalent"
+ENGINE = "abc pdr"
+
+# The interface allows ZMAX from 64 up, and the decoder's own testbench also
+# runs at 16, so each module is proved at the smallest size it is used at.
+ZMAX_BY_UNIT = {"dc": 16}
+ZMAX_DEFAULT = 64
+
+# Some inputs are held low by the rest of the block after every reset, and a
+# row may rely on that. An entry gives the input, the rule and its argument,
+# then the driving module's file, its output port and its trigger input. With
+# "cycles" the input is low in reset and for that many cycles after, and with
+# "until" it is low until the mutated module has asserted the named output
+# once since reset, which reaches the driving module as its trigger input.
+# The rule is proved on the driving module alone.
+ENVIRONMENT = {
+    "M03": ("queue_waiting", "until", "commit_valid", "rtl/gs/nh_gs_head.v", "queue_waiting", "commit_valid"),
+    "M18": ("dc_sc_bnd_valid", "cycles", 1, "rtl/dc/nh_dc_ctl.v", "dc_sc_bnd_valid", None),
+    "M30": ("s4_write", "cycles", 3, "rtl/dc/nh_dc_ctl.v", "s4_write", None),
+}
+
+# A row that a test kills, planted and proved like the others. Its proof must
+# fail, which shows that the miter sees a reset-value fault that matters.
+CONTROLS = ["M16"]
+
+# Depth of the search that finds a trace once a proof has failed
+TRACE_DEPTH = 24
+
+
+def load_runner():
+    """The mutant runner, for its table reader and its rule for finding a row's line."""
+    spec = importlib.util.spec_from_file_location("mutant_run", ROOT / "dv" / "mutants" / "run.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def relies_on_proof(row):
+    return row["waiver"].startswith(PROVED)
+
+
+def zmax_of(path):
+    return ZMAX_BY_UNIT.get(Path(path).parts[1], ZMAX_DEFAULT)
+
+
+def escaped(name):
+    return f"\\{name} "
+
+
+# netlists
+def side_script(tree, top, zmax, name, cut):
+    """Yosys commands that read one module flat under a new name.
+
+    For a miter (cut set), every register without reset is cut into an input
+    and an output. Both copies read the same input and the miter compares the
+    outputs, so such a register is proved to load the same value in both
+    copies and starts equal in both, as on the chip.
+    """
+    lines = [
+        f"read_slang -G ZMAX={zmax} --top {top} -F {tree / 'rtl' / 'nh_top.f'}",
+        f"hierarchy -top {top}",
+        "proc",
+        "flatten",
+        "memory -nomap",
+        "memory_map",
+        "opt_clean",
+        "dffunmap",
+        "select -assert-none t:$dffe t:$adffe t:$sdff* t:$aldffe t:$dffsr* t:$*latch* t:$sr t:$ff",
+    ]
+    if cut:
+        lines.append("expose -evert-dff t:$dff")
+    # Out-of-range selects give x. The cells that make them are lowered here
+    # and their x bits set to 0 in both copies alike.
+    lines += ["techmap -map +/techmap.v t:$shiftx t:$shift t:$bmux t:$bwmux t:$demux",
+              "setundef -zero", "opt_clean", f"rename {top} {name}"]
+    return lines
+
+
+def run_yosys(lines, folder, module):
+    """Run a Yosys script that leaves one module; returns its ports or None."""
+    lines = lines + [f"hierarchy -top {module}", f"write_rtlil {folder / 'model.il'}",
+                     f"write_json {folder / 'model.json'}"]
+    (folder / "model.ys").write_text("\n".join(lines) + "\n")
+    with open(folder / "yosys.log", "w") as handle:
+        built = subprocess.run(["yosys", "-q", "-s", str(folder / "model.ys")], stdout=handle,
+                               stderr=subprocess.STDOUT, cwd=folder, env=dict(os.environ, TMPDIR="/tmp"))
+    if built.returncode:
+        return None
+    ports = json.loads((folder / "model.json").read_text())["modules"][module]["ports"]
+    (folder / "model.json").unlink()
+    return {name: (port["direction"], len(port["bits"])) for name, port in ports.items()}
+
+
+def declare(name, bits, direction="input wire"):
+    width = f"[{bits - 1}:0] " if bits > 1 else ""
+    return f"    {direction} {width}{escaped(name)}"
+
+
+def monitor(rule, argument, trigger):
+    """Wrapper lines that set hold while the rule keeps the input low."""
+    if rule == "cycles":
+        return [
+            "  reg [7:0] since = 8'd0;",
+            f"  always @(posedge clk) since <= !rst_n_held ? 8'd0 : since + (since < 8'd{argument});",
+            f"  wire hold = !rst_n_held || (since < 8'd{argument});",
+        ]
+    return [
+        "  reg seen = 1'b0;",
+        f"  always @(posedge clk) seen <= rst_n_held && (seen || {trigger});",
+        "  wire hold = !rst_n_held || !seen;",
+    ]
+
+
+def wrapper(module, ports, prefix, body, extra, masked=None):
+    """Top of a proof: the model starts in reset and then sees free inputs, but for a masked one."""
+    inputs = [(name[len(prefix):], bits) for name, (direction, bits) in ports.items() if direction == "input"]
+    decl = [declare(name, bits) for name, bits in inputs if name not in ("clk", "rst_n")]
+    conn = []
+    for name, _ in inputs:
+        source = {"clk": "clk", "rst_n": "rst_n_held"}.get(name, escaped(name))
+        if name == masked:
+            source = f"{source} && !hold"
+        conn.append(f"      .{escaped(prefix + name)}({source})")
+    conn += [f"      .{escaped(port)}({wire})" for port, wire in extra]
+    head = [
+        "  reg first = 1'b1;",
+        "  always @(posedge clk) first <= 1'b0;",
+        "  wire rst_n_held = rst_n && !first;",
+    ]
+    return ("module nh_proof_top (\n" + ",\n".join(["    input wire clk", "    input wire rst_n"] + decl) +
+            "\n);\n\n" + "\n".join(head + body) + f"\n\n  {module} u_model (\n" + ",\n".join(conn) +
+            "\n  );\n\nendmodule\n")
+
+
+def run_sby(folder, timeout, bmc_depth=0):
+    """Prove the wrapper in the folder, or search it for a trace; returns the sby status word.
+
+    The proof runs abc pdr after signal correspondence (scorr), which merges
+    the register pairs of the two copies that it can show equal. A search
+    runs smtbmc to the given depth and writes a trace of the shortest failure.
+    """
+    name = "trace" if bmc_depth else "proof"
+    mode = f"mode bmc\ndepth {bmc_depth}" if bmc_depth else "mode prove"
+    engine = "smtbmc yices" if bmc_depth else ENGINE
+    (folder / f"{name}.sby").write_text(f"""[options]
+{mode}
+timeout {timeout}
+
+[engines]
+{engine}
+
+[script]
+read_rtlil model.il
+read_verilog -formal top.v
+prep -top nh_proof_top
+
+[files]
+model.il
+top.v
+""")
+    command = ["sby", "-f", f"{name}.sby"]
+    if not bmc_depth:
+        command[1:1] = ["--abc", str(Path(__file__).resolve().parent / "abc_scorr")]
+    with open(folder / f"{name}.log", "w") as handle:
+        done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=folder,
+                              env=dict(os.environ, TMPDIR="/tmp"))
+    status = folder / name / "status"
+    words = status.read_text().split() if status.exists() else []
+    verdict = words[0] if words else "no status"
+    return "PASS" if (done.returncode == 0 and verdict == "PASS") else verdict
+
+
+# counterexample
+def read_vcd(path):
+    """Values per time step of every signal in a VCD file, by full dotted name."""
+    names, values, changes, now = {}, {}, {}, 0
+    scope = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "$scope":
+                scope.append(words[2])
+            elif words[0] == "$upscope":
+                scope.pop()
+            elif words[0] == "$var":
+                names.setdefault(words[3], []).append(".".join(scope + [words[4]]))
+            elif words[0].startswith("#"):
+                now = int(words[0][1:])
+                changes.setdefault(now, {})
+            elif words[0][0] in "01xz" and len(words) == 1:
+                changes.setdefault(now, {})[words[0][1:]] = words[0][0]
+            elif words[0][0] == "b":
+                changes.setdefault(now, {})[words[1]] = words[0][1:]
+    # sby traces change inputs at multiples of 10 and clock at the odd fives
+    steps = []
+    for stamp in sorted(changes):
+        values.update(changes[stamp])
+        if stamp % 10 == 0:
+            steps.append({name: value for code, value in values.items() for name in names.get(code, [])})
+    return steps
+
+
+def first_difference(trace, ports):
+    """First step and output at which the two copies differ in a counterexample trace."""
+    outputs = [name[5:] for name, (direction, _) in ports.items()
+               if direction == "output" and name.startswith("gold_")]
+    steps = read_vcd(trace)
+    for step, values in enumerate(steps):
+        for name in outputs:
+            gold = [value for key, value in values.items() if key.endswith(f"u_model.gold_{name}")]
+            gate = [value for key, value in values.items() if key.endswith(f"u_model.gate_{name}")]
+            if gold and gate and gold[0] != gate[0]:
+                return step, name, gold[0], gate[0], len(steps)
+    return None
+
+
+# proofs
+def environment_text(row):
+    entry = ENVIRONMENT.get(row["id"])
+    if not entry:
+        return ""
+    name, rule, argument, driver, _, _ = entry
+    if rule == "cycles":
+        return f", {name} low in reset and {argument} cycle{'s' if argument > 1 else ''} after (from {Path(driver).stem})"
+    return f", {name} low until the first {argument} after reset (from {Path(driver).stem})"
+
+
+def prove_row(row, number, timeout, runner):
+    """Miter of the planted row against the original; returns (verdict, detail)."""
+    folder = SCRATCH / row["id"]
+    top = Path(row["file"]).stem
+    zmax = zmax_of(row["file"])
+    runner.plant(row, number, folder / "gate")
+    proof = folder / "miter"
+    if proof.exists():
+        shutil.rmtree(proof)
+    proof.mkdir(parents=True)
+    lines = side_script(ROOT, top, zmax, "gold", True) + ["design -stash gold"]
+    lines += side_script(folder / "gate", top, zmax, "gate", True)
+    lines += ["design -copy-from gold -as gold gold",
+              "miter -equiv -flatten -make_outputs -make_assert gold gate miter"]
+    ports = run_yosys(lines, proof, "miter")
+    setting = f"{top} at ZMAX={zmax}, {ENGINE}{environment_text(row)}"
+    if ports is None:
+        return "error", f"{setting}: the miter did not build, see {(proof / 'yosys.log').relative_to(ROOT)}"
+
+    body, extra = [], []
+    entry = ENVIRONMENT.get(row["id"])
+    if entry:
+        name, rule, argument = entry[:3]
+        if f"in_{name}" not in ports or (rule == "until" and f"gold_{argument}" not in ports):
+            return "error", f"{setting}: {name} or {argument} is not a port of {top}"
+        if rule == "until":
+            extra.append((f"gold_{argument}", "trigger_seen"))
+            body.append("  wire trigger_seen;")
+        body += monitor(rule, argument, "trigger_seen")
+    # The rule masks the input rather than assuming it, which keeps the
+    # register pairs of the two copies visible to scorr.
+    (proof / "top.v").write_text(wrapper("miter", ports, "in_", body, extra, entry[0] if entry else None))
+    verdict = run_sby(proof, timeout)
+    if verdict == "PASS":
+        return "proved", setting
+    if verdict in ("FAIL", "ERROR") and run_sby(proof, timeout, TRACE_DEPTH) == "FAIL":
+        trace = proof / "trace" / "engine_0" / "trace.vcd"
+        found = first_difference(trace, ports) if trace.exists() else None
+        if found:
+            step, name, gold, gate, length = found
+            return ("not equivalent", f"{setting}: {name} differs in cycle {step} with reset in cycle 0 "
+                    f"(original {gold}, mutant {gate}), trace of {length} cycles in {trace.relative_to(ROOT)}")
+        return "not equivalent", f"{setting}: trace without a differing output in {trace.relative_to(ROOT)}"
+    return "undecided", f"{setting}: sby gave {verdict}, see {(proof / 'proof.log').relative_to(ROOT)}"
+
+
+def prove_environment(row, timeout):
+    """The rule a row relies on, proved on the module that drives the input."""
+    name, rule, argument, driver, port, trigger = ENVIRONMENT[row["id"]]
+    top = Path(driver).stem
+    zmax = zmax_of(driver)
+    folder = SCRATCH / row["id"] / "environment"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    ports = run_yosys(side_script(ROOT, top, zmax, "driver", False), folder, "driver")
+    setting = f"{port} of {top} at ZMAX={zmax}, {ENGINE}"
+    if ports is None:
+        return "error", f"{setting}: the model did not build, see {(folder / 'yosys.log').relative_to(ROOT)}"
+    if ports.get(port, ("",))[0] != "output" or (trigger and ports.get(trigger, ("",))[0] != "input"):
+        return "error", f"{setting}: {port} or {trigger} is not a port of {top}"
+    body = ["  wire watched;"] + monitor(rule, argument, escaped(trigger) if trigger else "")
+    body.append("  always @(*) if (hold) assert (!watched);")
+    (folder / "top.v").write_text(wrapper("driver", ports, "", body, [(port, "watched")]))
+    verdict = run_sby(folder, timeout)
+    if verdict == "PASS":
+        return "proved", setting
+    return "not proved", f"{setting}: sby gave {verdict}, see {(folder / 'proof.log').relative_to(ROOT)}"
+
+
+def check(row, timeout, runner=None, control=False):
+    """Every proof a row needs; returns (verdict, detail, seconds)."""
+    runner = runner or load_runner()
+    started = time.time()
+    number, note = runner.locate(row)
+    if number is None:
+        return "line gone", note, 0.0
+    verdict, detail = prove_row(row, number, timeout, runner)
+    if control:
+        verdict = "control failed as expected" if verdict == "not equivalent" else f"control {verdict}"
+    elif verdict == "proved" and row["id"] in ENVIRONMENT:
+        held, why = prove_environment(row, timeout)
+        if held != "proved":
+            verdict, detail = "not proved", f"{detail}; the environment rule is {held}: {why}"
+        else:
+            detail += f"; rule proved on {why}"
+    if note:
+        detail = f"{note}; {detail}"
+    return verdict, detail, time.time() - started
+
+
+def check_rows(rows, jobs, timeout=600):
+    """Proofs of the given rows, run for the mutant runner; returns {id: (verdict, detail, seconds)}."""
+    runner = load_runner()
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        return dict(zip([row["id"] for row in rows], pool.map(lambda row: check(row, timeout, runner), rows)))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--ids", default="", help="comma-separated mutant ids, empty for every proved row")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per sby run")
+    parser.add_argument("--no-control", action="store_true", help="skip the control row")
+    args = parser.parse_args()
+
+    runner = load_runner()
+    try:
+        rows = runner.read_table(runner.TABLE)
+    except (OSError, ValueError, KeyError) as exc:
+        print(f"error: {exc}")
+        return 1
+    ids = [name for name in re.split(r"[,\s]+", args.ids) if name]
+    missing = [name for name in ids + CONTROLS if not any(row["id"] == name for row in rows)]
+    selected = [row for row in rows if row["id"] in ids] if ids else [row for row in rows if relies_on_proof(row)]
+    controls = [] if args.no_control else [row for row in rows if row["id"] in CONTROLS]
+    if missing or not selected:
+        for problem in [f"no row {name}" for name in missing] or ["no rows selected"]:
+            print(f"error: {problem}")
+        return 1
+
+    started = time.time()
+    work = [(row, False) for row in selected] + [(row, True) for row in controls]
+
+    def one(item):
+        row, control = item
+        result = check(row, args.timeout, runner, control)
+        print(f"{row['id']}: {result[0]} ({result[2]:.0f} s)", flush=True)
+        return result
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(one, work))
+
+    print()
+    print("Equivalence of planted rows to the original RTL, from reset, on every output")
+    failed = 0
+    for (row, control), (verdict, detail, seconds) in zip(work, results):
+        good = verdict == ("control failed as expected" if control else "proved")
+        failed += not good
+        print(f"{row['id']}  {row['file']}  {verdict}  {seconds:.0f} s  {detail}")
+    print(f"{len(results) - failed} as expected, {failed} not, {time.time() - started:.0f} s")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
