@@ -186,6 +186,15 @@ def run_tests(tests, root, build_dir, ctx, library):
     return outcome
 
 
+# Rows whose waiver rests on an equivalence proof are proved again on every run
+def equivalence_proofs(rows, jobs):
+    """{id: (verdict, detail, seconds)} for the rows that rely on a proof."""
+    sys.path.insert(0, str(ROOT / "dv" / "mutants" / "equiv"))
+    import equiv
+
+    return equiv.check_rows([row for row in rows if equiv.relies_on_proof(row)], min(jobs, 2))
+
+
 # report
 def shorten(text, width=80):
     text = " ".join(str(text).split())
@@ -274,6 +283,8 @@ def main():
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         done = dict(pool.map(mutant, live))
 
+    proofs = equivalence_proofs(live, args.jobs)
+
     print()
     print("Unmutated tests")
     print_table(("test", "decoder", "outcome", "detail"),
@@ -282,28 +293,34 @@ def main():
     print()
     print("Mutants (deliberate test bugs, each planted in its own copy of the RTL)")
     lines = []
-    counts = {"killed": 0, "survived": 0, "not counted": 0}
+    counts = {"killed": 0, "survived": 0, "equivalent": 0, "not counted": 0}
     bad = 0
     for row in rows:
         number, note = places[row["id"]]
+        proof = proofs.get(row["id"])
         if number is None:
             verdict, detail = "not counted", f"line gone: {note}"
         else:
             outcome, detail = done[row["id"]]
             if outcome == "failed":
                 verdict = "killed"
+            elif outcome == "passed" and proof:
+                verdict = "equivalent" if proof[0] == "proved" else "survived"
+                detail = f"{'proved' if proof[0] == 'proved' else 'proof ' + proof[0]}: {proof[1]}"
             elif outcome == "passed":
                 verdict = "survived"
                 detail = f"waived: {row['waiver']}" if row["waiver"] else "no test fails"
             else:
                 verdict, detail = "not counted", f"{outcome}: {detail}"
         counts[verdict] += 1
-        bad += verdict == "survived" and not row["waiver"]
+        bad += (verdict == "survived" and (not row["waiver"] or proof is not None)) or (
+            proof is not None and proof[0] != "proved")
         lines.append((row["id"], row["unit"], f"{row['file']}:{number or row['line']}", row["test"], verdict,
                       shorten(detail)))
     print_table(("id", "unit", "line", "test", "outcome", "reason"), lines)
     print(f"{counts['killed']} killed, {counts['survived']} survived "
-          f"({sum(1 for row in rows if row['waiver'])} waived in the table), {counts['not counted']} not counted, "
+          f"({sum(1 for row in rows if row['waiver'] and row['id'] not in proofs)} waived in the table), "
+          f"{counts['equivalent']} proved equivalent, {counts['not counted']} not counted, "
           f"{time.time() - start:.0f} s")
     return 1 if bad or counts["not counted"] else 0
 
