@@ -16,7 +16,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 SCRATCH = ROOT / "build" / "equiv"
 PROVED = "proved equivalent"
-ENGINE = "abc pdr"
+# Signal correspondence over four frames (scorr -F 4) merges the register
+# pairs of the two copies that it can show equal, and pdr proves the rest.
+ENGINE = "abc scorr -F 4; pdr"
 
 # The interface allows ZMAX from 64 up, and the decoder's own testbench also
 # runs at 16, so each module is proved at the smallest size it is used at.
@@ -34,6 +36,22 @@ ENVIRONMENT = {
     "M03": ("queue_waiting", "until", "commit_valid", "rtl/gs/nh_gs_head.v", "queue_waiting", "commit_valid"),
     "M18": ("dc_sc_bnd_valid", "cycles", 1, "rtl/dc/nh_dc_ctl.v", "dc_sc_bnd_valid", None),
     "M30": ("s4_write", "cycles", 3, "rtl/dc/nh_dc_ctl.v", "s4_write", None),
+}
+
+# The nets that carry a rule from the driving module to the mutated one, with
+# the clock and reset of both, as pairs of endpoints that must be one net in
+# the named parent. An endpoint is an instance and its port, a module and its
+# port on every instance of it, or a port of the parent itself.
+CONNECTIONS = {
+    "M03": [("rtl/gs/nh_gs.v", [("u_head.queue_waiting", "u_accept.queue_waiting"),
+                                ("u_accept.commit_valid", "u_head.commit_valid"),
+                                ("u_head.clk", "u_accept.clk"), ("u_head.rst_n", "u_accept.rst_n")])],
+    "M18": [("rtl/dc/nh_dc.v", [("u_ctl.dc_sc_bnd_valid", ".dc_sc_bnd_valid"),
+                                ("u_ctl.clk", ".clk"), ("u_ctl.rst_n", ".rst_n")]),
+            ("rtl/nh_top.v", [("u_dc.dc_sc_bnd_valid", "u_sc.dc_sc_bnd_valid"),
+                              ("u_dc.clk", "u_sc.clk"), ("u_dc.rst_n", "u_sc.rst_n")])],
+    "M30": [("rtl/dc/nh_dc.v", [("u_ctl.s4_write", "nh_dc_col.s4_write"),
+                                ("u_ctl.clk", "nh_dc_col.clk"), ("u_ctl.rst_n", "nh_dc_col.rst_n")])],
 }
 
 # A row that a test kills, planted and proved like the others. Its proof must
@@ -152,9 +170,8 @@ def wrapper(module, ports, prefix, body, extra, masked=None):
 def run_sby(folder, timeout, bmc_depth=0):
     """Prove the wrapper in the folder, or search it for a trace; returns the sby status word.
 
-    The proof runs abc pdr after signal correspondence (scorr), which merges
-    the register pairs of the two copies that it can show equal. A search
-    runs smtbmc to the given depth and writes a trace of the shortest failure.
+    A search runs smtbmc to the given depth and writes a trace of the shortest
+    failure.
     """
     name = "trace" if bmc_depth else "proof"
     mode = f"mode bmc\ndepth {bmc_depth}" if bmc_depth else "mode prove"
@@ -175,11 +192,8 @@ prep -top nh_proof_top
 model.il
 top.v
 """)
-    command = ["sby", "-f", f"{name}.sby"]
-    if not bmc_depth:
-        command[1:1] = ["--abc", str(Path(__file__).resolve().parent / "abc_scorr")]
     with open(folder / f"{name}.log", "w") as handle:
-        done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=folder,
+        done = subprocess.run(["sby", "-f", f"{name}.sby"], stdout=handle, stderr=subprocess.STDOUT, cwd=folder,
                               env=dict(os.environ, TMPDIR="/tmp"))
     status = folder / name / "status"
     words = status.read_text().split() if status.exists() else []
@@ -314,6 +328,43 @@ def prove_environment(row, timeout):
     return "not proved", f"{setting}: sby gave {verdict}, see {(folder / 'proof.log').relative_to(ROOT)}"
 
 
+def check_connections(row):
+    """Whether each pair of endpoints is one net in its parent, read with every child as a black box."""
+    modules = sorted(path.stem for path in (ROOT / "rtl").glob("*/*.v"))
+    problems = []
+    for parent, pairs in CONNECTIONS[row["id"]]:
+        top = Path(parent).stem
+        folder = SCRATCH / row["id"] / "connections" / top
+        if folder.exists():
+            shutil.rmtree(folder)
+        folder.mkdir(parents=True)
+        boxes = " ".join(f"--blackboxed-module {name}" for name in modules if name != top)
+        script = [f"read_slang -G ZMAX={zmax_of(parent)} --top {top} "
+                  f"-F {ROOT / 'rtl' / 'nh_top.f'} {boxes}", f"hierarchy -top {top}", "proc", "opt_clean",
+                  f"write_json {folder / 'parent.json'}"]
+        (folder / "parent.ys").write_text("\n".join(script) + "\n")
+        with open(folder / "yosys.log", "w") as handle:
+            read = subprocess.run(["yosys", "-q", "-s", str(folder / "parent.ys")], stdout=handle,
+                                  stderr=subprocess.STDOUT, env=dict(os.environ, TMPDIR="/tmp"))
+        if read.returncode:
+            problems.append(f"{top} did not read")
+            continue
+        module = json.loads((folder / "parent.json").read_text())["modules"][top]
+
+        def nets(endpoint):
+            owner, port = endpoint.split(".")
+            if not owner:
+                return [module["ports"].get(port, {}).get("bits")]
+            return [cell["connections"].get(port) for name, cell in module["cells"].items()
+                    if name == owner or cell["type"] == owner]
+
+        for first, second in pairs:
+            found = nets(first) + nets(second)
+            if len(found) < 2 or None in found or any(bits != found[0] for bits in found):
+                problems.append(f"{first} and {second} are not one net in {top}")
+    return problems
+
+
 def check(row, timeout, runner=None, control=False):
     """Every proof a row needs; returns (verdict, detail, seconds)."""
     runner = runner or load_runner()
@@ -326,10 +377,13 @@ def check(row, timeout, runner=None, control=False):
         verdict = "control failed as expected" if verdict == "not equivalent" else f"control {verdict}"
     elif verdict == "proved" and row["id"] in ENVIRONMENT:
         held, why = prove_environment(row, timeout)
+        problems = check_connections(row)
         if held != "proved":
             verdict, detail = "not proved", f"{detail}; the environment rule is {held}: {why}"
+        elif problems:
+            verdict, detail = "not proved", f"{detail}; {', '.join(problems)}"
         else:
-            detail += f"; rule proved on {why}"
+            detail += f"; rule proved on {why}; its nets checked in the parents"
     if note:
         detail = f"{note}; {detail}"
     return verdict, detail, time.time() - started
