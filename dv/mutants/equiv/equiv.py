@@ -17,8 +17,10 @@ ROOT = Path(__file__).resolve().parents[3]
 SCRATCH = ROOT / "build" / "equiv"
 PROVED = "proved equivalent"
 # Signal correspondence over four frames (scorr -F 4) merges the register
-# pairs of the two copies that it can show equal, and pdr proves the rest.
+# pairs of the two copies that it can show equal, and pdr proves the rest. A
+# rule on a driving module has one copy only and goes to pdr directly.
 ENGINE = "abc scorr -F 4; pdr"
+RULE_ENGINE = "abc pdr"
 
 # The interface allows ZMAX from 64 up, and the decoder's own testbench also
 # runs at 16, so each module is proved at the smallest size it is used at.
@@ -167,7 +169,7 @@ def wrapper(module, ports, prefix, body, extra, masked=None):
             "\n  );\n\nendmodule\n")
 
 
-def run_sby(folder, timeout, bmc_depth=0):
+def run_sby(folder, timeout, bmc_depth=0, engine=ENGINE):
     """Prove the wrapper in the folder, or search it for a trace; returns the sby status word.
 
     A search runs smtbmc to the given depth and writes a trace of the shortest
@@ -175,7 +177,7 @@ def run_sby(folder, timeout, bmc_depth=0):
     """
     name = "trace" if bmc_depth else "proof"
     mode = f"mode bmc\ndepth {bmc_depth}" if bmc_depth else "mode prove"
-    engine = "smtbmc yices" if bmc_depth else ENGINE
+    engine = "smtbmc yices" if bmc_depth else engine
     (folder / f"{name}.sby").write_text(f"""[options]
 {mode}
 timeout {timeout}
@@ -314,7 +316,7 @@ def prove_environment(row, timeout):
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
     ports = run_yosys(side_script(ROOT, top, zmax, "driver", False), folder, "driver")
-    setting = f"{port} of {top} at ZMAX={zmax}, {ENGINE}"
+    setting = f"{port} of {top} at ZMAX={zmax}, {RULE_ENGINE}"
     if ports is None:
         return "error", f"{setting}: the model did not build, see {(folder / 'yosys.log').relative_to(ROOT)}"
     if ports.get(port, ("",))[0] != "output" or (trigger and ports.get(trigger, ("",))[0] != "input"):
@@ -322,7 +324,7 @@ def prove_environment(row, timeout):
     body = ["  wire watched;"] + monitor(rule, argument, escaped(trigger) if trigger else "")
     body.append("  always @(*) if (hold) assert (!watched);")
     (folder / "top.v").write_text(wrapper("driver", ports, "", body, [(port, "watched")]))
-    verdict = run_sby(folder, timeout)
+    verdict = run_sby(folder, timeout, engine=RULE_ENGINE)
     if verdict == "PASS":
         return "proved", setting
     return "not proved", f"{setting}: sby gave {verdict}, see {(folder / 'proof.log').relative_to(ROOT)}"
