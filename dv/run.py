@@ -56,6 +56,8 @@ CI_TESTS = [
     "test_pslverr",
     "test_onu_counters",
     "test_counter_meets_apb",
+    "test_target1_line_rate",
+    "test_target2_isolation",
     "co_unit",
     "dc_unit",
     "dc_turnaround",
@@ -63,7 +65,7 @@ CI_TESTS = [
 ]
 
 # top-level test modules, each in dv/tests; test names are unique across them
-TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs")
+TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs", "test_targets")
                if (DV / "tests" / f"{m}.py").exists()]
 
 # Peak memory of one Verilator build and compile, in GB, used to decide how
@@ -91,6 +93,7 @@ def parse_args():
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--onus", type=int, default=32)
     ap.add_argument("--noisy", type=int, default=4)
+    ap.add_argument("--bursts", type=int, default=0, help="bursts of the target runs, 0 for their CI length")
     ap.add_argument("--full", action="store_true", help="full-length delineation run of the correlator unit")
     ap.add_argument("--jobs", type=int, default=int(os.environ.get("NH_JOBS", len(os.sched_getaffinity(0)))),
                     help="simulator processes at a time and compile jobs per build")
@@ -365,6 +368,7 @@ def run_top(names, args, plusargs, ctx, build_dir=None, model=None, memory=None)
 
     env = {"NH_SEED": str(args.seed), "NH_ONUS": str(args.onus), "NH_NOISY": str(args.noisy),
            "NH_ZMAX": str(args.zmax), "COCOTB_LOG_LEVEL": os.environ.get("COCOTB_LOG_LEVEL", "INFO")}
+    env["NH_BURSTS"] = str(getattr(args, "bursts", 0))
     start = time.time()
     done = ctx.run_tests("nh_top", build_dir, build_dir / f"run_seed{args.seed}",
                          [(",".join(TOP_MODULES), name) for name in names], args.seed, plusargs, env)

@@ -219,6 +219,25 @@ def codeword_rate(bits_per_codeword):
     return FULL_RATE * bits_per_codeword / FULL_CODEWORD_BITS
 
 
+# Upstream burst mix of the line-rate tests. A quarter of the bursts are short,
+# from one shortened codeword to two full ones, as an ONU with little to send
+# gets. The others carry three to twelve codewords. Lengths are uniform in
+# words, so the last codeword of most bursts is shortened or padding.
+SHORT_BURST_SHARE = 0.25
+LONG_BURST_CODEWORDS = 12
+
+
+def mixed_burst_words(rng, code):
+    """Payload words of one burst of the upstream mix, and whether it is a short one."""
+    shortest = -(-(code.n - code.k + 1) // LANES)
+    two = (2 * code.n) // LANES
+    three = -(-(3 * code.n - code.k + 1) // LANES)
+    longest = (LONG_BURST_CODEWORDS * code.n) // LANES
+    if rng.random() < SHORT_BURST_SHARE:
+        return int(rng.integers(shortest, two + 1)), True
+    return int(rng.integers(three, longest + 1)), False
+
+
 def pack_word(llr):
     """576-bit soft_llr value of 144 LLRs, lane i in bits 4i+3:4i."""
     nib = np.asarray(llr, dtype=np.int8).astype(np.uint8) & 0xF
