@@ -76,6 +76,25 @@ accuracy: $(VENV_STAMP)
 delineation: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests co_unit_full --seed $(SEED) --jobs $(JOBS)
 
+# Targets 1 and 2 at full size. The figures are the lines of each test's log
+# that start with its target.
+TARGET_ZMAX ?= 256
+TARGET1_BURSTS ?= 200
+TARGET2_BURSTS ?= 128
+TARGET_LOG = $(BUILD)/sim_zmax$(TARGET_ZMAX)/run_seed$(SEED)/$(1)/sim.log
+
+.PHONY: target1 target2
+
+target1: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --tests test_target1_line_rate --zmax $(TARGET_ZMAX) --seed $(SEED) \
+	  --bursts $(TARGET1_BURSTS) --jobs $(JOBS); status=$$?; \
+	grep -o "target 1.*" $(call TARGET_LOG,test_target1_line_rate); exit $$status
+
+target2: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --tests test_target2_isolation --zmax $(TARGET_ZMAX) --seed $(SEED) \
+	  --onus $(ONUS) --noisy $(NOISY) --bursts $(TARGET2_BURSTS) --jobs $(JOBS); status=$$?; \
+	grep -o "target 2.*" $(call TARGET_LOG,test_target2_isolation); exit $$status
+
 # mutants, every row of the table unless MUTANT_UNITS names some units
 MUTANT_UNITS ?=
 
