@@ -21,10 +21,11 @@ NOISY = int(os.environ.get("NH_NOISY", "4"))
 BURSTS = int(os.environ.get("NH_BURSTS", "0") or 0)
 
 # Operating points in Eb/N0 (dB) of the rate-0.81 code. At LINE_EBN0 the
-# fixed-point model takes 7.5 to 7.7 iterations on average over the codewords
-# of the burst mix, counting one that does not converge at the cap of 16, so
-# the line runs close to the 8 of target 1. At NOISY_EBN0 a full codeword
-# practically never converges within the cap.
+# codewords of the burst mix take a little over 7 iterations on average on
+# their own, counting one that does not converge at the cap of 16, which is
+# close to the 8 of target 1. The test logs that average and refuses a run
+# above 8. At NOISY_EBN0 a full codeword practically never converges within
+# the cap.
 LINE_EBN0 = 3.15
 NOISY_EBN0 = 2.0
 TARGET_ITERATIONS = 8
