@@ -374,10 +374,21 @@ completes it as aborted.
 Because an aborted codeword frees its slot at once, one slot can have several
 aborted entries queued behind a long unload. The queue therefore holds eight
 entries, and no slot is offered to the scheduler while four are waiting, so at
-most one more push per slot can follow. Only a stopped codeword marks its slot
-as queued, and only its own pop clears the mark, so popping an older aborted
+most one more push per slot can follow. A load that the scheduler decided in
+the cycle before the queue became crowded still lands, because it saw the slot
+free then. That slot holds no codeword, so its one push is that of the
+codeword loaded into it. Only a stopped codeword marks its slot as
+queued, and only its own pop clears the mark, so popping an older aborted
 entry of the same slot never lets the next load past an unload that is still
 due.
+
+``test_aborted_pop_keeps_mark`` drives the sequence of the first case. Two
+long codewords stop and queue for unload, the codeword in slot 3 is aborted,
+a third long codeword stops behind its entry, and the next codeword of slot 3
+runs one short iteration and stops before the aborted entry is popped.
+``test_abort_train_unload_queue`` aborts codewords at admission one after
+another behind two long unloads, until a stop finds its slot held back by the
+crowded queue.
 
 The load of the next codeword does not start while the slot's old codeword is
 still queued for unload. After that, it reads RAM word ``w`` only if unload

@@ -191,8 +191,17 @@ module nh_dc_sva #(
                    (row_en_q[3] & col_pending) == {NB_MAX{1'b0}});
 
   // admission and the boundary handshake
+  // The scheduler loads a slot in the cycle after it saw it free, and every
+  // slot is free when reset ends.
+  reg [DEC_SLOTS-1:0] free_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_q <= {DEC_SLOTS{1'b1}};
+    else free_q <= dc_sc_slot_free;
+  end
+
   load_into_free_slot :
-  assert property (sc_dc_load_valid |-> dc_sc_slot_free[sc_dc_load_dslot]);
+  assert property (sc_dc_load_valid |-> free_q[sc_dc_load_dslot]);
 
   boundary_answered_next_cycle :
   assert property (dc_sc_bnd_valid |=> sc_dc_dec_valid && (sc_dc_dec_dslot == $past(

@@ -9,7 +9,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
 TESTS = ["test_codes_and_sizes", "test_slot_reuse", "test_mixed_lifting_sizes", "test_abort",
-         "test_reset_mid_traffic"]
+         "test_reset_mid_traffic", "test_aborted_pop_keeps_mark", "test_abort_train_unload_queue"]
 UNIT_LISTS = ("nh_dc.f", "nh_ct.f")
 
 

@@ -78,12 +78,17 @@ class Job:
     cap: int = 16
     dslot: int = None
     abort: tuple = None
+    stop_rule: object = None
+    admit_at: int = 0
     code: object = None
     desc: int = -1
     islot: int = -1
     dslot_used: int = -1
     load_cycle: int = -1
     abort_cycle: int = -1
+    stop_cycle: int = -1
+    done_cycle: int = -1
+    offered_at_stop: bool = None
     expected: object = None
     first_clean: int = None
     corr_bits: int = 0
@@ -145,6 +150,7 @@ class Harness:
         self.in_reset = False
         self.stats = {"converged": 0, "failed": 0, "aborted": 0, "reuse": [0] * DEC_SLOTS, "iters": []}
         self.mb_history = [[] for _ in range(DEC_SLOTS)]
+        self.max_open = 0
         self.running = True
 
     # drive helpers
@@ -315,6 +321,11 @@ class Harness:
 
         # slot free after load
         self.slot_free = value["dc_sc_slot_free"]
+        loaded = sum(1 for job in self.jobs.values() if 0 <= job.load_cycle <= self.cycle)
+        self.max_open = max(self.max_open, loaded)
+        for job in self.jobs.values():
+            if job.stop_cycle == self.cycle and job.dslot_used >= 0:
+                job.offered_at_stop = bool((self.slot_free >> job.dslot_used) & 1)
         for dslot in range(DEC_SLOTS):
             if not (self.slot_free >> dslot) & 1:
                 self.free_since[dslot] = None
@@ -395,6 +406,14 @@ class Harness:
             self.error(f"{job.name}: iteration {iters} reported clean={clean}, model's first clean iteration "
                        f"is {job.first_clean}")
         stop = int(bool(clean) or iters >= job.cap or job.abort_cycle >= 0)
+        if not stop and job.stop_rule is not None and job.stop_rule(self, job, iters):
+            # The scheduler may end a codeword at any boundary, and the model
+            # then gives the result for the count it ran.
+            stop = 1
+            job.expected = fixed.decode(job.code, job.llr, iters)
+            job.corr_bits = fixed.corrected_bits(job.code, job.llr, job.expected.bits, job.p, job.s)
+        if stop:
+            job.stop_cycle = self.cycle + 1
         if job.abort and job.abort[0] == "boundary" and iters == job.abort[1] and job.abort_cycle < 0:
             self.set_abort(job)
         self.dec_next = (dslot, stop)
@@ -455,6 +474,7 @@ class Harness:
             self.stats["iters"].append(iters)
         if job.dslot_used >= 0:
             self.stats["reuse"][job.dslot_used] += 1
+        job.done_cycle = self.cycle
         self.retire(job)
 
     def plan_load(self):
@@ -463,6 +483,8 @@ class Harness:
         if not self.free_desc or not self.free_islot:
             return
         job = self.queue[0]
+        if self.cycle + 1 < job.admit_at:
+            return
         candidates = [d for d in range(DEC_SLOTS) if (self.slot_free >> d) & 1 and d not in self.pending_free
                       and self.cycle + 1 - self.free_since[d] >= self.admit_delay]
         if job.dslot is not None:
@@ -721,6 +743,152 @@ async def test_reset_mid_traffic(dut):
     for i in range(6):
         h.submit(noisy_job(rng, h, f"after/{i}", 0, 2.8 + rng.random(), cap=pick_cap(rng), tag=32))
     await h.wait_idle(200000)
+    finish(h)
+
+
+# unload queue after aborts (review rows D1 and D2)
+def stubborn_job(rng, h, name, cslot, **extra):
+    """A codeword that does not converge within ITER_MAX iterations, so only the scheduler ends it."""
+    while True:
+        job = noisy_job(rng, h, name, cslot, 0.5, cap=ITER_MAX, **extra)
+        if not fixed.decode(h.codes[cslot], job.llr, ITER_MAX).converged:
+            return job
+
+
+async def wait_loaded(h, job, limit=2000):
+    await h.wait_until(lambda: job.load_cycle >= 0, limit)
+
+
+@cocotb.test()
+async def test_aborted_pop_keeps_mark(dut):
+    """An aborted unload entry pops while a later codeword of its slot is queued: the next load waits."""
+    h = await start(dut, "aborted-pop")
+    rng = np.random.default_rng(seed_of("aborted-pop-stimulus"))
+    large = codes.r81(ZMAX)
+    small = codes.random_code(rng, 4, 8, 16, name="small-4x8")
+    h.set_code(0, large)
+    h.set_code(1, small)
+    h.admit_delay = 1
+    h.load_gaps = [2]
+    period = 4 * large.m_b
+    seen = {}
+
+    # Two long unloads queue up first. Then the codeword in decoder slot 3 is
+    # aborted, a third long codeword stops behind its entry, and slot 3's next
+    # codeword runs one short iteration and stops while the aborted entry
+    # still waits, so the codeword after it is admitted to a slot whose
+    # unload is queued twice.
+    def first_stop(h, job, iters):
+        if "go" not in seen:
+            return False
+        seen["first"] = h.cycle
+        return True
+
+    def second_stop(h, job, iters):
+        if "first" not in seen:
+            return False
+        seen["second"] = h.cycle
+        h.set_abort(aborted)
+        return True
+
+    def third_stop(h, job, iters):
+        # the aborted codeword reaches the unload queue within a slot cycle
+        if "second" not in seen or h.cycle < seen["second"] + DEC_SLOTS + 2:
+            return False
+        seen["third"] = h.cycle
+        return True
+
+    def reloaded_stop(h, job, iters):
+        return "third" in seen
+
+    first = stubborn_job(rng, h, "long/0", 0, dslot=0, stop_rule=first_stop, tag=70)
+    second = stubborn_job(rng, h, "long/1", 0, dslot=1, stop_rule=second_stop, tag=71)
+    third = stubborn_job(rng, h, "long/2", 0, dslot=2, stop_rule=third_stop, tag=72)
+    aborted = stubborn_job(rng, h, "aborted", 1, dslot=3, tag=73)
+    reloaded = stubborn_job(rng, h, "reloaded", 1, dslot=3, stop_rule=reloaded_stop, tag=74)
+    after = noisy_job(rng, h, "after", 1, 3.0, cap=8, dslot=3, tag=75)
+
+    # Admissions a whole number of iterations apart give the first two long
+    # codewords boundaries in neighbouring cycles, and the third one half an
+    # iteration later.
+    h.submit(first)
+    await wait_loaded(h, first)
+    second.admit_at = first.load_cycle + 2 * period
+    third.admit_at = first.load_cycle + 3 * period + period // 2
+    aborted.admit_at = third.admit_at + period
+    for job in (second, third, aborted, reloaded, after):
+        h.submit(job)
+    await h.wait_until(lambda: aborted.boundaries and third.boundaries, 4000)
+    seen["go"] = h.cycle
+    await h.wait_idle(20000)
+
+    order = sorted((first, second, aborted, third, reloaded, after), key=lambda job: job.done_cycle)
+    names = [job.name for job in order]
+    if names != ["long/0", "long/1", "aborted", "long/2", "reloaded", "after"]:
+        h.error(f"completion order {names}")
+    if not aborted.aborted_seen:
+        h.error("the aborted codeword completed normally")
+
+    # The reloaded codeword must be queued before the aborted entry pops,
+    # which is two cycles before its completion.
+    if not 0 <= reloaded.stop_cycle < aborted.done_cycle - 2:
+        h.error(f"reloaded codeword stopped in cycle {reloaded.stop_cycle}, aborted entry popped in cycle "
+                f"{aborted.done_cycle - 2}: the sequence was not reached")
+    if not 0 <= after.load_cycle < third.done_cycle:
+        h.error(f"the next codeword was loaded in cycle {after.load_cycle}, after the third long unload ended")
+    finish(h)
+
+
+@cocotb.test()
+async def test_abort_train_unload_queue(dut):
+    """Codewords aborted at admission, one after another in every slot, while two long unloads run."""
+    h = await start(dut, "abort-train")
+    rng = np.random.default_rng(seed_of("abort-train-stimulus"))
+    large = codes.r81(ZMAX)
+    small = codes.random_code(rng, 4, 8, 16, name="small-4x8")
+    h.set_code(0, large)
+    h.set_code(1, small)
+    h.admit_delay = 1
+    h.load_gaps = [2]
+    period = 4 * large.m_b
+
+    # two long codewords that stop in neighbouring cycles
+    first = stubborn_job(rng, h, "long/0", 0, dslot=0, tag=80)
+    second = stubborn_job(rng, h, "long/1", 0, dslot=1, tag=81)
+    first.cap = 3
+    second.cap = 2
+    h.submit(first)
+    await wait_loaded(h, first)
+    second.admit_at = first.load_cycle + period
+    h.submit(second)
+
+    # Each aborted codeword frees its slot within about ten cycles and leaves
+    # one unload entry, so behind the long unloads the entries pile up. Every
+    # third codeword instead runs one iteration and stops, and a stop decision
+    # that finds its slot not offered shows that four entries were waiting.
+    await h.wait_until(lambda: first.stop_cycle >= 0, 4000)
+    train = []
+    for i in range(24):
+        if i % 3 == 2:
+            job = noisy_job(rng, h, f"one-iteration/{i}", 1, 3.0, cap=1, tag=82 + i)
+        else:
+            job = noisy_job(rng, h, f"aborted/{i}", 1, 3.0, cap=8, tag=82 + i, abort=("admit",))
+        train.append(job)
+        h.submit(job)
+    behind = [noisy_job(rng, h, f"behind/{i}", i % 2, 3.5, cap=8, tag=110 + i) for i in range(4)]
+    for job in behind:
+        h.submit(job)
+    await h.wait_idle(20000)
+
+    # A stop whose slot is not offered in its decision cycle found four
+    # entries waiting and added a fifth, which a queue of four dropped.
+    crowded = [job.name for job in train if job.offered_at_stop is False]
+    if not crowded:
+        h.error(f"no stop met a crowded unload queue (at most {h.max_open} codewords open)")
+    h.log.info(f"stops that met a crowded unload queue: {crowded}")
+    missing = [job.name for job in train if job.abort and not job.aborted_seen]
+    if missing:
+        h.error(f"aborted codewords without an aborted completion: {missing}")
     finish(h)
 
 
