@@ -198,6 +198,15 @@ issues the slot's next row speculatively and cancels its write back on a stop,
 so the decoded bits are those after the boundary. The decoder ends a slot whose
 tag is aborted on its own without asking.
 
+With stop 0 the scheduler can also set ``sc_dc_dec_last``, which makes the
+iteration it grants the codeword's last one. The decoder ends the codeword
+after that iteration whatever its outcome, reports no boundary for it and
+offers the slot before the iteration has written back (see Decoder slots), so
+the scheduler counts the slot as stopping from the announcement on. A
+scheduler announces only an iteration after which it would grant no other,
+for example one that reaches ``SC_CAP``. ``nh_sc`` does not drive the signal
+yet, and ``nh_top`` ties it to 0.
+
 The decoder fetches the row of the slot whose turn it is with ``dc_ct_rd_*``
 and receives ``ct_dc_row_en`` and ``ct_dc_row_shift`` ``CT_RD_LAT`` (1) cycle
 later. The geometry of a code slot (``ct_slot_*``) cannot change while a burst
@@ -359,6 +368,8 @@ A decoder slot holds one codeword at a time and goes through load, run and
 unload. The scheduler sees the slot as free (``dc_sc_slot_free``) from the
 cycle of the stop decision on, so the next codeword loads while the old one
 unloads, and the new codeword's first rows issue before its load has finished.
+After an announced last iteration the slot is free from the cycle in which the
+iteration's last row is in stage 3.
 
 When the scheduler stops a slot, the decoder queues the codeword for unload in
 the decision cycle, with everything unload needs, and issues one rotate-back
@@ -371,27 +382,37 @@ its last row is writing back, and unload reads nothing of it. A codeword that
 is aborted after it was queued is noticed by unload, which stops reading and
 completes it as aborted.
 
-Because an aborted codeword frees its slot at once, one slot can have several
-aborted entries queued behind a long unload. The queue therefore holds eight
-entries, and no slot is offered to the scheduler while four are waiting, so at
-most one more push per slot can follow. A load that the scheduler decided in
-the cycle before the queue became crowded still lands, because it saw the slot
-free then. That slot holds no codeword, so its one push is that of the
-codeword loaded into it. Only a stopped codeword marks its slot as
-queued, and only its own pop clears the mark, so popping an older aborted
-entry of the same slot never lets the next load past an unload that is still
-due.
+After an announced last iteration no row is planned behind the last one, and
+the rotate-back row takes the slot's next turn. The codeword is queued for
+unload in the cycle in which its last row is in stage 5, with the outcome of
+that row's checks. A load can land a cycle earlier, so the codeword's context
+is copied for the push while the last row is in stage 4. A stop decision that
+meets this push in the same cycle waits for the next free cycle, and its slot
+is not offered until it has been pushed. An idle unload with an empty queue
+takes a push in the same cycle, so that the next load of the slot can start
+reading ingest in the following one.
 
-``test_aborted_pop_keeps_mark`` drives the sequence of the first case. Two
-long codewords stop and queue for unload, the codeword in slot 3 is aborted,
-a third long codeword stops behind its entry, and the next codeword of slot 3
-runs one short iteration and stops before the aborted entry is popped.
-``test_abort_train_unload_queue`` aborts codewords at admission one after
-another behind two long unloads, until a stop finds its slot held back by the
-crowded queue.
+Because an aborted codeword frees its slot at once, one slot can have several
+aborted entries queued behind a long unload. No slot is offered to the
+scheduler while four entries are waiting, so at most one more push per slot
+can follow. A load that the scheduler decided in the cycle before the queue
+became crowded still lands, because it saw the slot free then. That slot holds
+no codeword, unless the push of its announced last iteration is still due,
+which adds one entry. The queue therefore holds nine entries. Only a stopped
+codeword marks its slot as queued, and only its own pop clears the mark, so
+popping an older aborted entry of the same slot never lets the next load past
+an unload that is still due.
+
+``test_aborted_pop_keeps_mark`` pops an aborted entry while a later stop of
+the same slot waits behind it. Two long codewords stop and queue for unload,
+the codeword in slot 3 is aborted, a third long codeword stops behind its
+entry, and the next codeword of slot 3 runs one short iteration and stops
+before the aborted entry is popped. ``test_abort_train_unload_queue`` aborts
+codewords at admission one after another behind two long unloads, until a stop
+finds its slot held back by the crowded queue.
 
 The load of the next codeword does not start while the slot's old codeword is
-still queued for unload. After that, it reads RAM word ``w`` only if unload
+still due or queued for unload. After that, it reads RAM word ``w`` only if unload
 reads the columns of ``w`` no later than the cycle in which the load writes
 them, three cycles after the ingest read. Unload registers what it reads, so a read
 and a write of the same column in one cycle are safe. A RAM word spans more
@@ -421,44 +442,73 @@ These rules are checked by assertions in ``nh_dc_sva``:
      - ``load_behind_unload``, ``load_after_queued_unload``
    * - Unload reads a column only after the last write back of its codeword
      - ``unload_reads_settled_columns``
+   * - A last iteration is announced with a continue, and no boundary follows it
+     - ``last_only_with_continue``, ``no_boundary_after_last``
 
 The table follows one slot at the 12-row code, counting from the cycle ``T``
-in which the last row of a codeword that stops at its boundary is in stage 1.
-The scheduler issues the load two cycles after it first sees the slot free.
+in which the last row of a codeword is in stage 1. The scheduler issues the
+load two cycles after it first sees the slot free. The left column is a last
+iteration that the scheduler announced at the boundary before, the right one a
+stop decided at the last boundary.
 
 .. list-table::
    :header-rows: 1
 
    * - Cycle
-     - Event
+     - Announced last iteration
+     - Stop decided at the boundary
+   * - ``T + 2``
+     - Slot free
+     -
    * - ``T + 4``
+     - Rotate-back row in stage 1, unload queue, load command
      - The slot's next row issues speculatively
    * - ``T + 5``
+     -
      - ``dc_sc_bnd_valid``
    * - ``T + 6``
+     - First ingest read
      - Stop decision, unload queue, slot free
    * - ``T + 7``
+     -
      - Rotate-back row in p1, the speculative row cancelled in stage 4
    * - ``T + 8``
+     - Unload reads word 0
      - Load command
+   * - ``T + 9``
+     - Load writes word 0
+     -
    * - ``T + 10``
+     -
      - First ingest read
    * - ``T + 12``
+     -
      - Unload reads word 0
    * - ``T + 13``
+     -
      - Load writes word 0
-   * - ``T + 26``
+   * - ``T + 22``
      - Load writes word 13, the last one that row 0 needs (column 53)
+     -
+   * - ``T + 24``
+     - Row 0 of the next codeword in stage 1
+     -
+   * - ``T + 26``
+     -
+     - Load writes word 13
    * - ``T + 28``
+     -
      - Row 0 of the next codeword in stage 1
 
-The slot therefore loses 24 cycles between codewords, so a codeword that runs
-the floor of 8 iterations (384 cycles) takes 408 cycles of slot time and four
-slots finish one every 102 cycles. This is 4 cycles more than the planned
-turnaround of 20 cycles. Row 0 needs 14 of the 16 RAM words, and each word
-lands three cycles after its ingest read, so starting at ``T + 24`` would need
-the load command by ``T + 4``, before the stop decision is known. Load and unload
-each serve one slot at a time, so a slot that stops within about 20 cycles of
+An announced last iteration therefore loses 20 cycles between codewords, and
+a stop decided at the boundary loses 24. A codeword that runs the floor of 8
+iterations (384 cycles) then takes 404 or 408 cycles of slot time, and four
+slots finish one every 101 or 102 cycles, against the planned turnaround of 20
+cycles and 101 cycles per codeword. Row 0 needs 14 of the 16 RAM words, and
+each word lands three cycles after its ingest read, so the load must be
+commanded by ``T + 4``. Only a stop known before the boundary allows that,
+which is why the scheduler announces the last iteration. Load and unload each
+serve one slot at a time, so a slot that stops within about 20 cycles of
 another one waits a turn longer.
 
 .. list-table::
@@ -466,19 +516,25 @@ another one waits a turn longer.
 
    * - Measure (12-row code, floor of 8 iterations, four slots busy)
      - Plan
-     - Measured
+     - Announced last iteration
+     - Stop decided at the boundary
    * - Turnaround per slot
      - 20 cycles
+     - 20 cycles, 24 once in 36 codeword pairs
      - 24 cycles, 28 once in 36 codeword pairs
    * - Cycles per floor codeword
      - 101
+     - 101.0
      - 102.0
 
-The figures come from ``test_slot_turnaround`` in the decoder unit testbench
-(``make test TESTS=dc_turnaround``), which gives the same counts at
-``ZMAX=64`` and ``ZMAX=16``. ``ZMAX=256`` was not
-run. The 12-row code spans 16 RAM words at every ``ZMAX``, so the timing above
-does not depend on it.
+The figures come from ``test_slot_turnaround`` and
+``test_slot_turnaround_decided`` in the decoder unit testbench
+(``make test TESTS=dc_turnaround`` and ``make test
+TESTS=dc_turnaround_decided``) at ``ZMAX=64``. ``ZMAX=16`` and ``ZMAX=256``
+were not run with this timing. The 12-row code spans 16 RAM words at every
+``ZMAX``, so the timing above does not depend on it. ``nh_sc`` does not
+announce last iterations yet, so at the top level every stop is decided at the
+boundary.
 
 Iteration scheduler
 -------------------
@@ -511,10 +567,12 @@ its codeword at that boundary. The soft and high marks use the
 ingest level of the previous cycle. A slot counts as loading for 20 cycles
 after its load command.
 
-The decoder delivers one floor codeword per 102 cycles at the 12-row code and
-``ZMAX=256`` (four slots of 8 iterations of 48 cycles plus about 24 cycles of
-turnaround, against 101 and 20 in the plan). Codewords that arrive faster are stopped below the floor by the
-high-water mark, so the line never overflows.
+With stops decided at the boundary, as ``nh_sc`` makes them, the decoder
+delivers one floor codeword per 102 cycles at the 12-row code (four slots of 8
+iterations of 48 cycles plus 24 cycles of turnaround, against 101 and 20 in the
+plan). A scheduler that announces the last iteration at the boundary before it
+(``sc_dc_dec_last``) gets one per 101 cycles. Codewords that arrive faster are stopped
+below the floor by the high-water mark, so the line never overflows.
 
 Reorder and delivery
 --------------------

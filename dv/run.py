@@ -59,6 +59,7 @@ CI_TESTS = [
     "co_unit",
     "dc_unit",
     "dc_turnaround",
+    "dc_turnaround_decided",
     "model_tests",
 ]
 
@@ -407,6 +408,9 @@ def run_dc(names, args, plusargs, ctx):
     if "dc_turnaround" in names:
         ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround"], plusargs=plusargs, ctx=ctx)
         found.append(("dc_turnaround", ok, msg))
+    if "dc_turnaround_decided" in names:
+        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround_decided"], plusargs=plusargs, ctx=ctx)
+        found.append(("dc_turnaround_decided", ok, msg))
     return found
 
 
@@ -425,7 +429,7 @@ def main():
         groups.append(lambda: run_top(top, args, plusargs, ctx))
     if "co_unit" in names or "co_unit_full" in names:
         groups.append(lambda: run_co(args, plusargs, ctx))
-    if "dc_unit" in names or "dc_turnaround" in names:
+    if {"dc_unit", "dc_turnaround", "dc_turnaround_decided"} & set(names):
         groups.append(lambda: run_dc(names, args, plusargs, ctx))
     if "model_tests" in names:
         groups.append(run_model_tests)

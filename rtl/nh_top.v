@@ -376,6 +376,7 @@ module nh_top #(
       .sc_dc_dec_valid     (sc_dc_dec_valid),
       .sc_dc_dec_dslot     (sc_dc_dec_dslot),
       .sc_dc_dec_stop      (sc_dc_dec_stop),
+      .sc_dc_dec_last      (1'b0),
       .gs_tag_aborted      (gs_tag_aborted),
       .dc_ig_rd_valid      (dc_ig_rd_valid),
       .dc_ig_rd_slot       (dc_ig_rd_slot),

@@ -4,6 +4,10 @@ KNOWN_ISSUES = {
     "test_high_water_no_overflow": "forced stops do not keep ingest from overflowing when two-codeword bursts of "
                                    "987-bit codewords (Z = 16) bring one codeword every 30 cycles, and the "
                                    "specification does not state the codeword rate up to which they do",
-    "dc_turnaround": "decoder slot turnaround is 24 cycles (102 cycles per floor codeword) against the "
-                     "planned 20 (101), because the load command follows the stop decision",
+    "dc_turnaround": "decoder slot turnaround after an announced last iteration is 20 cycles (101.0 cycles per "
+                     "floor codeword), but 24 once in 36 codeword pairs, when a slot stops within about 20 cycles "
+                     "of another one and its load or unload waits for the other slot's",
+    "dc_turnaround_decided": "decoder slot turnaround is 24 cycles (102 cycles per floor codeword) against the "
+                             "planned 20 (101) when the stop is decided at the last boundary, because the load "
+                             "command follows the stop decision. nh_sc does not announce last iterations yet",
 }

@@ -21,6 +21,7 @@ module nh_dc #(
     sc_dc_dec_valid,
     sc_dc_dec_dslot,
     sc_dc_dec_stop,
+    sc_dc_dec_last,
     gs_tag_aborted,
     dc_ig_rd_valid,
     dc_ig_rd_slot,
@@ -77,6 +78,7 @@ module nh_dc #(
   input wire sc_dc_dec_valid;
   input wire [DSLOT_W-1:0] sc_dc_dec_dslot;
   input wire sc_dc_dec_stop;
+  input wire sc_dc_dec_last;
 
   input wire [BT_DEPTH-1:0] gs_tag_aborted;
 
@@ -170,6 +172,7 @@ module nh_dc #(
   wire ul_push_failed;
   wire ul_push_aborted;
   wire [SETTLE_W-1:0] ul_push_settle;
+  wire [DEC_SLOTS-1:0] ul_due;
   wire [DEC_SLOTS-1:0] ul_queued;
   wire ul_crowded;
   wire [DSLOT_W-1:0] ul_slot;
@@ -197,6 +200,7 @@ module nh_dc #(
       .sc_dc_dec_valid (sc_dc_dec_valid),
       .sc_dc_dec_dslot (sc_dc_dec_dslot),
       .sc_dc_dec_stop  (sc_dc_dec_stop),
+      .sc_dc_dec_last  (sc_dc_dec_last),
       .gs_tag_aborted  (gs_tag_aborted),
       .ct_slot_zlog    (ct_slot_zlog),
       .ct_slot_mb      (ct_slot_mb),
@@ -223,6 +227,7 @@ module nh_dc #(
       .ul_push_failed  (ul_push_failed),
       .ul_push_aborted (ul_push_aborted),
       .ul_push_settle  (ul_push_settle),
+      .ul_due          (ul_due),
       .ul_queued       (ul_queued),
       .ul_crowded      (ul_crowded),
       .ul_reading      (ul_reading),
@@ -400,6 +405,7 @@ module nh_dc #(
       .sc_dc_load_n       (sc_dc_load_cwd[CWD_N_LSB+:CW_W]),
       .ct_slot_zlog       (ct_slot_zlog),
       .gs_tag_aborted     (gs_tag_aborted),
+      .ul_due             (ul_due),
       .ul_queued          (ul_queued),
       .ul_reading         (ul_reading),
       .ul_slot            (ul_slot),

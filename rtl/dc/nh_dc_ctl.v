@@ -3,9 +3,10 @@
 // A row is planned four cycles ahead of its stage 1, fetches its code table row
 // and old message in the pre-stages and issues unless its slot has stopped, been
 // aborted or still lacks a column of the row. A stopped codeword goes to unload
-// at once and issues one rotate-back row, and the slot is offered to the
-// scheduler in the same cycle, so the next load follows unload column by column
-// and the first rows of the next codeword start while its last columns load.
+// with one rotate-back row and its slot is offered at once, or while its last
+// row is in stage 3 when the scheduler announced the last iteration, so the
+// next load follows unload column by column and the first rows of the next
+// codeword start while its last columns load.
 module nh_dc_ctl #(
     parameter ZMAX = 64
 ) (
@@ -23,6 +24,7 @@ module nh_dc_ctl #(
     sc_dc_dec_valid,
     sc_dc_dec_dslot,
     sc_dc_dec_stop,
+    sc_dc_dec_last,
     gs_tag_aborted,
     ct_slot_zlog,
     ct_slot_mb,
@@ -49,6 +51,7 @@ module nh_dc_ctl #(
     ul_push_failed,
     ul_push_aborted,
     ul_push_settle,
+    ul_due,
     ul_queued,
     ul_crowded,
     ul_reading,
@@ -94,6 +97,11 @@ module nh_dc_ctl #(
   // cycle.
   localparam [SETTLE_W-1:0] SETTLE = 3'd5;
 
+  // After an announced last iteration the push comes with the last row's
+  // stage 5, and the rotate-back row, issued at the slot's next turn, writes
+  // back three cycles later.
+  localparam [SETTLE_W-1:0] SETTLE_LAST = 3'd3;
+
   input wire clk;
   input wire rst_n;
 
@@ -112,6 +120,7 @@ module nh_dc_ctl #(
   input wire sc_dc_dec_valid;
   input wire [DSLOT_W-1:0] sc_dc_dec_dslot;
   input wire sc_dc_dec_stop;
+  input wire sc_dc_dec_last;
 
   input wire [BT_DEPTH-1:0] gs_tag_aborted;
 
@@ -143,6 +152,7 @@ module nh_dc_ctl #(
   output wire ul_push_failed;
   output wire ul_push_aborted;
   output wire [SETTLE_W-1:0] ul_push_settle;
+  output wire [DEC_SLOTS-1:0] ul_due;
   input wire [DEC_SLOTS-1:0] ul_queued;
   input wire ul_crowded;
   input wire ul_reading;
@@ -177,12 +187,21 @@ module nh_dc_ctl #(
   genvar c;
   genvar l;
 
+  function [DEC_SLOTS-1:0] slot_bit;
+    input [DSLOT_W-1:0] slot;
+    begin
+      slot_bit = {{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << slot;
+    end
+  endfunction
+
   // turn: slot in stage 1, the other stages follow from it
   reg  [DSLOT_W-1:0] turn_q;
 
   wire [DSLOT_W-1:0] plan_slot = turn_q;
   wire [DSLOT_W-1:0] issue_slot = turn_q + 2'd1;
   wire [DSLOT_W-1:0] bnd_slot = turn_q;
+
+  wire [DSLOT_W-1:0] s3_slot = turn_q + 2'd2;
 
   assign p2_slot = turn_q + 2'd2;
   assign p1_slot = issue_slot;
@@ -205,6 +224,9 @@ module nh_dc_ctl #(
   reg [ITER_W-1:0] last_iters_q[0:DEC_SLOTS-1];
   reg [DEC_SLOTS-1:0] back_q;
   reg [DEC_SLOTS-1:0] filled_q;
+  reg [DEC_SLOTS-1:0] final_q;
+  reg [DEC_SLOTS-1:0] ending_q;
+  reg [DEC_SLOTS-1:0] pend_q;
   reg [NB_MAX-1:0] loaded_q[0:DEC_SLOTS-1];
 
   // slot context, valid while the slot is not idle
@@ -228,26 +250,64 @@ module nh_dc_ctl #(
   // A stopped codeword is pushed to unload in the decision cycle, while its
   // context is still in place, and the slot is free from that cycle on. A load
   // lands in the next cycle at the earliest, together with the rotate-back row,
-  // which takes nothing from the slot's context after its pre-stage.
+  // which takes nothing from the slot's context after its pre-stage. A stop
+  // that meets the push of a last iteration waits, and its slot is not offered
+  // until it is pushed.
   wire dec_stop = sc_dc_dec_valid && sc_dc_dec_stop;
   wire [DSLOT_W-1:0] dec_slot = sc_dc_dec_dslot;
-  wire stop_push = dec_stop && (st_q[dec_slot] == ST_RUN) && !abt_q[dec_slot];
+  wire stop_take = dec_stop && (st_q[dec_slot] == ST_RUN) && !abt_q[dec_slot];
+  wire [DEC_SLOTS-1:0] stop_want = pend_q | (stop_take ? slot_bit(dec_slot) : {DEC_SLOTS{1'b0}});
 
+  // announced last iteration
+  // Its codeword is pushed with the last row's stage 5 and reports no
+  // boundary. The slot is offered from the cycle in which that row is in
+  // stage 3, so a load can land while the row is still in stage 4, and the
+  // push takes its context from a copy made in that cycle.
+  wire dec_last = sc_dc_dec_valid && !sc_dc_dec_stop && sc_dc_dec_last;
+  reg s3_final_q;
+  reg s4_final_q;
+  reg s5_final_q;
+  wire last_push = s5_final_q;
+
+  wire stop_push = !last_push && (|stop_want);
+  reg [DSLOT_W-1:0] stop_slot;
+  integer f;
+
+  always @(*) begin
+    stop_slot = dec_slot;
+    for (f = DEC_SLOTS - 1; f >= 0; f = f - 1) begin
+      if (pend_q[f]) stop_slot = f[DSLOT_W-1:0];
+    end
+  end
+
+  wire [DEC_SLOTS-1:0] stop_free = stop_push ? slot_bit(stop_slot) : {DEC_SLOTS{1'b0}};
+  wire [DEC_SLOTS-1:0] last_free = (s3_final_q ? slot_bit(
+      s3_slot
+  ) : {DEC_SLOTS{1'b0}}) | (s4_final_q ? slot_bit(
+      s4_slot
+  ) : {DEC_SLOTS{1'b0}}) | (s5_final_q ? slot_bit(
+      bnd_slot
+  ) : {DEC_SLOTS{1'b0}});
+
+  // A crowded unload queue holds back every offer. A load that the scheduler
+  // decided in the cycle before still lands.
   for (c = 0; c < DEC_SLOTS; c = c + 1) begin : g_free
     assign dc_sc_slot_free[c] = !ul_crowded &&
-        ((st_q[c] == ST_IDLE) || (stop_push && (dec_slot == c)));
+        ((st_q[c] == ST_IDLE) || stop_free[c] || (last_free[c] && (st_q[c] == ST_RUN)));
   end
 
   // slots whose previous codeword unload has still to read
   wire [DEC_SLOTS-1:0] ul_pending;
 
   for (c = 0; c < DEC_SLOTS; c = c + 1) begin : g_pending
-    assign ul_pending[c] = ul_queued[c] || (ul_reading && (ul_slot == c));
+    assign ul_pending[c] = ul_queued[c] || ending_q[c] || (ul_reading && (ul_slot == c));
   end
+
+  assign ul_due = ending_q;
 
   // plan four cycles ahead of stage 1
   wire plan_live = (st_q[plan_slot] == ST_RUN) || (st_q[plan_slot] == ST_LOAD);
-  wire plan_go = plan_live && !stop_q[plan_slot] && !abt_q[plan_slot];
+  wire plan_go = plan_live && !stop_q[plan_slot] && !abt_q[plan_slot] && !ending_q[plan_slot];
   wire plan_last = (row_q[plan_slot] == mb_q[plan_slot] - 1'b1);
 
   reg p2_valid_q;
@@ -373,15 +433,17 @@ module nh_dc_ctl #(
   // brings its posteriors back to natural order for unload. A planned row that
   // lacks a column is dropped and planned again at the slot's next turn.
   wire issue_live = ((st_q[issue_slot] == ST_RUN) || (st_q[issue_slot] == ST_LOAD)) &&
-                    !abt_q[issue_slot] && !stop_q[issue_slot];
+                    !abt_q[issue_slot] && !stop_q[issue_slot] && !ending_q[issue_slot];
   wire issue_rot = back_q[issue_slot];
   wire issue_try = issue_live && !issue_rot && p1_valid_q;
   wire issue_dec = issue_try && ready_p1_q;
   wire issue_miss = issue_try && !ready_p1_q;
+  wire issue_final = issue_dec && p1_last_q && final_q[issue_slot];
 
   // An aborted slot goes to unload at its turn, when its last row is writing
-  // back. It yields to a stop push and tries again at its next turn.
-  wire abort_push = (st_q[issue_slot] == ST_RUN) && abt_q[issue_slot] && !stop_push;
+  // back. It yields to any other push and tries again at its next turn.
+  wire abort_push = (st_q[issue_slot] == ST_RUN) && abt_q[issue_slot] && !ending_q[issue_slot] &&
+      !pend_q[issue_slot] && !last_push && !stop_push;
 
   assign p1_valid = issue_dec || issue_rot;
   wire [ZLOG_W-1:0] p1_zlog = zlog_q[issue_slot];
@@ -463,6 +525,8 @@ module nh_dc_ctl #(
   reg s4_fail_q;
   reg s5_fail_q;
   reg s5_cancel_q;
+  reg s1_final_q;
+  reg s2_final_q;
   reg [TAG_W-1:0] s2_tag_q;
   reg [TAG_W-1:0] s3_tag_q;
   reg [MOVE_W-1:0] s2_move_q;
@@ -491,6 +555,11 @@ module nh_dc_ctl #(
       s4_fail_q <= 1'b0;
       s5_fail_q <= 1'b0;
       s5_cancel_q <= 1'b0;
+      s1_final_q <= 1'b0;
+      s2_final_q <= 1'b0;
+      s3_final_q <= 1'b0;
+      s4_final_q <= 1'b0;
+      s5_final_q <= 1'b0;
       s1_row_q <= {ROW_W{1'b0}};
       s2_row_q <= {ROW_W{1'b0}};
       s3_row_q <= {ROW_W{1'b0}};
@@ -520,6 +589,11 @@ module nh_dc_ctl #(
       s4_fail_q <= s3_valid_q && s3_fail;
       s5_fail_q <= s4_fail_q;
       s5_cancel_q <= !s4_write;
+      s1_final_q <= issue_final;
+      s2_final_q <= s1_final_q;
+      s3_final_q <= s2_final_q;
+      s4_final_q <= s3_final_q;
+      s5_final_q <= s4_final_q;
       s1_row_q <= p1_row_q;
       s2_row_q <= s1_row_q;
       s3_row_q <= s2_row_q;
@@ -561,7 +635,7 @@ module nh_dc_ctl #(
   // stage 5: iteration boundary
   wire row_dirty = s5_fail_q || (|s5_flip);
   wire row_counts = s5_valid_q && !s5_rot_q && !s5_cancel_q;
-  wire bnd_go = row_counts && s5_last_q && (st_q[bnd_slot] == ST_RUN) &&
+  wire bnd_go = row_counts && s5_last_q && (st_q[bnd_slot] == ST_RUN) && !s5_final_q &&
                 !abt_q[bnd_slot] && !stop_q[bnd_slot];
   wire bnd_clean = clean_acc_q[bnd_slot] && !row_dirty;
 
@@ -579,22 +653,48 @@ module nh_dc_ctl #(
     end
   end
 
-  // completion to unload
-  wire [DSLOT_W-1:0] push_slot = stop_push ? dec_slot : issue_slot;
+  // copy of the context for the push of a last iteration, made while its
+  // last row is in stage 4
+  reg [TAG_W-1:0] last_tag_q;
+  reg [CW_W-1:0] last_p_q;
+  reg [CW_W-1:0] last_s_q;
+  reg [CW_W-1:0] last_k_q;
+  reg [CW_W-1:0] last_n_q;
+  reg [DESC_W-1:0] last_desc_q;
+  reg [ZLOG_W-1:0] last_zlog_q;
+  reg last_clean_acc_q;
+  reg last_abt_q;
 
-  assign ul_push_valid = stop_push || abort_push;
-  assign ul_push_slot = push_slot;
-  assign ul_push_desc = desc_q[push_slot];
-  assign ul_push_tag = cwd_q[push_slot][CWD_TAG_LSB+:TAG_W];
-  assign ul_push_p = cwd_q[push_slot][CWD_P_LSB+:CW_W];
-  assign ul_push_s = cwd_q[push_slot][CWD_S_LSB+:CW_W];
-  assign ul_push_k = cwd_q[push_slot][CWD_K_LSB+:CW_W];
-  assign ul_push_n = cwd_q[push_slot][CWD_N_LSB+:CW_W];
-  assign ul_push_zlog = zlog_q[push_slot];
-  assign ul_push_iters = last_iters_q[push_slot];
-  assign ul_push_failed = !last_clean_q[push_slot];
-  assign ul_push_aborted = !stop_push;
-  assign ul_push_settle = stop_push ? SETTLE : {SETTLE_W{1'b0}};
+  always @(posedge clk) begin
+    if (s4_final_q) begin
+      last_tag_q <= cwd_q[s4_slot][CWD_TAG_LSB+:TAG_W];
+      last_p_q <= cwd_q[s4_slot][CWD_P_LSB+:CW_W];
+      last_s_q <= cwd_q[s4_slot][CWD_S_LSB+:CW_W];
+      last_k_q <= cwd_q[s4_slot][CWD_K_LSB+:CW_W];
+      last_n_q <= cwd_q[s4_slot][CWD_N_LSB+:CW_W];
+      last_desc_q <= desc_q[s4_slot];
+      last_zlog_q <= zlog_q[s4_slot];
+      last_clean_acc_q <= clean_acc_q[s4_slot];
+      last_abt_q <= abt_q[s4_slot];
+    end
+  end
+
+  // completion to unload
+  wire [DSLOT_W-1:0] live_slot = stop_push ? stop_slot : issue_slot;
+
+  assign ul_push_valid = last_push || stop_push || abort_push;
+  assign ul_push_slot = last_push ? bnd_slot : live_slot;
+  assign ul_push_desc = last_push ? last_desc_q : desc_q[live_slot];
+  assign ul_push_tag = last_push ? last_tag_q : cwd_q[live_slot][CWD_TAG_LSB+:TAG_W];
+  assign ul_push_p = last_push ? last_p_q : cwd_q[live_slot][CWD_P_LSB+:CW_W];
+  assign ul_push_s = last_push ? last_s_q : cwd_q[live_slot][CWD_S_LSB+:CW_W];
+  assign ul_push_k = last_push ? last_k_q : cwd_q[live_slot][CWD_K_LSB+:CW_W];
+  assign ul_push_n = last_push ? last_n_q : cwd_q[live_slot][CWD_N_LSB+:CW_W];
+  assign ul_push_zlog = last_push ? last_zlog_q : zlog_q[live_slot];
+  assign ul_push_iters = last_push ? s5_iter_q : last_iters_q[live_slot];
+  assign ul_push_failed = last_push ? !(last_clean_acc_q && !row_dirty) : !last_clean_q[live_slot];
+  assign ul_push_aborted = last_push ? last_abt_q : !stop_push;
+  assign ul_push_settle = last_push ? SETTLE_LAST : stop_push ? SETTLE : {SETTLE_W{1'b0}};
 
   // slot state updates
   always @(posedge clk or negedge rst_n) begin
@@ -611,6 +711,9 @@ module nh_dc_ctl #(
       last_clean_q <= {DEC_SLOTS{1'b0}};
       back_q <= {DEC_SLOTS{1'b0}};
       filled_q <= {DEC_SLOTS{1'b0}};
+      final_q <= {DEC_SLOTS{1'b0}};
+      ending_q <= {DEC_SLOTS{1'b0}};
+      pend_q <= {DEC_SLOTS{1'b0}};
     end else begin
       for (k = 0; k < DEC_SLOTS; k = k + 1) begin
         // abort is sticky until the slot is loaded again
@@ -657,36 +760,49 @@ module nh_dc_ctl #(
         if (dec_stop && (dec_slot == k[DSLOT_W-1:0]) && (st_q[k] == ST_RUN)) begin
           stop_q[k] <= 1'b1;
         end
+        if (dec_last && (dec_slot == k[DSLOT_W-1:0]) && (st_q[k] == ST_RUN)) begin
+          final_q[k] <= 1'b1;
+        end
+        pend_q[k] <= stop_want[k] && !(stop_push && (stop_slot == k[DSLOT_W-1:0]));
 
         // rotate-back row due at the slot's next turn
         if (issue_rot && (issue_slot == k[DSLOT_W-1:0])) back_q[k] <= 1'b0;
-        if (stop_push && (dec_slot == k[DSLOT_W-1:0])) back_q[k] <= 1'b1;
+        if (stop_take && (dec_slot == k[DSLOT_W-1:0])) back_q[k] <= 1'b1;
+
+        // last row of an announced last iteration issued, push due
+        if (issue_final && (issue_slot == k[DSLOT_W-1:0])) begin
+          back_q[k]   <= 1'b1;
+          ending_q[k] <= 1'b1;
+        end
+        if (last_push && (bnd_slot == k[DSLOT_W-1:0])) ending_q[k] <= 1'b0;
 
         // life cycle
-        case (st_q[k])
-          ST_IDLE: begin
-            if (sc_dc_load_valid && (sc_dc_load_dslot == k[DSLOT_W-1:0])) begin
-              st_q[k] <= ST_LOAD;
-              abt_q[k] <= 1'b0;
-              stop_q[k] <= 1'b0;
-              clean_acc_q[k] <= 1'b1;
-              last_clean_q[k] <= 1'b0;
-              last_iters_q[k] <= {ITER_W{1'b0}};
-              row_q[k] <= {ROW_W{1'b0}};
-              iter_q[k] <= {{(ITER_W - 1) {1'b0}}, 1'b1};
-              filled_q[k] <= 1'b0;
+        // A load can land while the old codeword of a last iteration still
+        // waits for its push, which then takes the copied context.
+        if (sc_dc_load_valid && (sc_dc_load_dslot == k[DSLOT_W-1:0])) begin
+          st_q[k] <= ST_LOAD;
+          abt_q[k] <= 1'b0;
+          stop_q[k] <= 1'b0;
+          final_q[k] <= 1'b0;
+          clean_acc_q[k] <= 1'b1;
+          last_clean_q[k] <= 1'b0;
+          last_iters_q[k] <= {ITER_W{1'b0}};
+          row_q[k] <= {ROW_W{1'b0}};
+          iter_q[k] <= {{(ITER_W - 1) {1'b0}}, 1'b1};
+          filled_q[k] <= 1'b0;
+        end else begin
+          case (st_q[k])
+            ST_IDLE: ;
+            ST_LOAD: begin
+              // the previous codeword's unload must have read every column too
+              if (filled_q[k] && !ul_pending[k]) st_q[k] <= ST_RUN;
             end
-          end
-          ST_LOAD: begin
-            // the previous codeword's unload must have read every column too
-            if (filled_q[k] && !ul_pending[k]) st_q[k] <= ST_RUN;
-          end
-          ST_RUN: begin
-            if (stop_push && (dec_slot == k[DSLOT_W-1:0])) st_q[k] <= ST_IDLE;
-            if (abort_push && (issue_slot == k[DSLOT_W-1:0])) st_q[k] <= ST_IDLE;
-          end
-          default: st_q[k] <= ST_IDLE;
-        endcase
+            ST_RUN: begin
+              if (ul_push_valid && (ul_push_slot == k[DSLOT_W-1:0])) st_q[k] <= ST_IDLE;
+            end
+            default: st_q[k] <= ST_IDLE;
+          endcase
+        end
       end
     end
   end

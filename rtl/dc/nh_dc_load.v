@@ -16,6 +16,7 @@ module nh_dc_load #(
     sc_dc_load_n,
     ct_slot_zlog,
     gs_tag_aborted,
+    ul_due,
     ul_queued,
     ul_reading,
     ul_slot,
@@ -55,6 +56,7 @@ module nh_dc_load #(
   input wire [BT_DEPTH-1:0] gs_tag_aborted;
 
   // unload of a slot's previous codeword, which its load must not overtake
+  input wire [DEC_SLOTS-1:0] ul_due;
   input wire [DEC_SLOTS-1:0] ul_queued;
   input wire ul_reading;
   input wire [DSLOT_W-1:0] ul_slot;
@@ -146,13 +148,13 @@ module nh_dc_load #(
   wire in_flight = dc_ig_rd_valid || (|rd_pipe_q) || wr_valid_q;
   wire abort_now = abort_q || gs_tag_aborted[tag_q];
 
-  // Wait while the unload of the slot's previous codeword is queued, or has not
-  // read every column of the word by the cycle its write lands. The write lands
-  // IG_RD_LAT + 2 cycles after the read decision, and unload reads one word per
-  // cycle from its current word on, a negative one while it waits for the
-  // rotate-back row. A same-cycle read and write is safe because unload
-  // registers what it reads. A word of a smaller Z spans more columns, so a load
-  // can catch up with an unload.
+  // Wait while the unload of the slot's previous codeword is due or queued, or
+  // has not read every column of the word by the cycle its write lands. The
+  // write lands IG_RD_LAT + 2 cycles after the read decision, and unload reads
+  // one word per cycle from its current word on, a negative one while it waits
+  // for the rotate-back row. A same-cycle read and write is safe because unload
+  // registers what it reads. A word of a smaller Z spans more columns, so a
+  // load can catch up with an unload.
   localparam COLS_W = IWORD_W + 2 + WORD_LOG - ZLOG_MIN;
   localparam [ZLOG_W-1:0] WORD_ZLOG = WORD_LOG[ZLOG_W-1:0];
   localparam signed [IWORD_W+1:0] RD_AHEAD = IG_RD_LAT + 3;
@@ -164,7 +166,7 @@ module nh_dc_load #(
   wire [COLS_W-1:0] read_base = {{(COLS_W - IWORD_W - 1) {1'b0}}, read_end};
   wire [COLS_W-1:0] load_cols = load_base << (WORD_ZLOG - zlog_q);
   wire [COLS_W-1:0] read_cols = read_base << (WORD_ZLOG - ul_zlog);
-  wire behind_unload = ul_queued[dslot_q] ||
+  wire behind_unload = ul_queued[dslot_q] || ul_due[dslot_q] ||
                        (ul_reading && (ul_slot == dslot_q) && (load_cols > read_cols));
 
   always @(posedge clk or negedge rst_n) begin

@@ -107,9 +107,9 @@ module nh_dc_unload #(
   // finished codewords in order
   // An aborted codeword frees its slot at once, so a slot can queue several
   // entries behind a long unload. Control offers no slot while DEC_SLOTS
-  // entries wait, and at most one push per slot can follow, so twice that
-  // depth never fills.
-  localparam REQ_DEPTH = 2 * DEC_SLOTS;
+  // entries wait, and at most one push per slot can follow, plus one for a
+  // slot loaded before its announced last iteration was pushed.
+  localparam REQ_DEPTH = 2 * DEC_SLOTS + 1;
   localparam REQ_LEVEL_W = $clog2(REQ_DEPTH) + 1;
   localparam [REQ_LEVEL_W-1:0] CROWDED = DEC_SLOTS;
 
@@ -119,7 +119,25 @@ module nh_dc_unload #(
   wire [REQ_LEVEL_W-1:0] req_level;
   reg busy_q;
 
+  // An idle unload takes a push into an empty queue at once, so that the next
+  // load of the slot can follow it from the next cycle.
   wire req_pop = !busy_q && !req_empty;
+  wire req_bypass = !busy_q && req_empty && ul_push_valid;
+  wire req_take = req_pop || req_bypass;
+  wire [REQ_W-1:0] push_entry = {
+    ul_push_slot,
+    ul_push_desc,
+    ul_push_tag,
+    ul_push_p,
+    ul_push_s,
+    ul_push_k,
+    ul_push_n,
+    ul_push_zlog,
+    ul_push_iters,
+    ul_push_failed,
+    ul_push_aborted
+  };
+  wire [REQ_W-1:0] req_next = req_empty ? push_entry : req_head;
 
   nh_fifo #(
       .WIDTH(REQ_W),
@@ -127,20 +145,8 @@ module nh_dc_unload #(
   ) u_req (
       .clk(clk),
       .rst_n(rst_n),
-      .push(ul_push_valid),
-      .push_data({
-        ul_push_slot,
-        ul_push_desc,
-        ul_push_tag,
-        ul_push_p,
-        ul_push_s,
-        ul_push_k,
-        ul_push_n,
-        ul_push_zlog,
-        ul_push_iters,
-        ul_push_failed,
-        ul_push_aborted
-      }),
+      .push(ul_push_valid && !req_bypass),
+      .push_data(push_entry),
       .full(req_full),
       .pop(req_pop),
       .pop_data(req_head),
@@ -160,10 +166,10 @@ module nh_dc_unload #(
   wire head_failed;
   wire head_aborted;
 
-  wire [HEAD_W-1:0] head_upper = req_head[REQ_W-1:REQ_W-HEAD_W];
+  wire [HEAD_W-1:0] head_upper = req_next[REQ_W-1:REQ_W-HEAD_W];
 
   assign {head_slot, head_desc, head_tag, head_p, head_s, head_k, head_n} = head_upper;
-  assign {head_zlog, head_iters, head_failed, head_aborted} = req_head[REQ_W-HEAD_W-1:0];
+  assign {head_zlog, head_iters, head_failed, head_aborted} = req_next[REQ_W-HEAD_W-1:0];
 
   // Each slot counts down until its posteriors can be read, from the settle
   // time given with the push. A queued slot holds off its next load.
@@ -184,15 +190,16 @@ module nh_dc_unload #(
         end
       end
       if (req_pop && !head_aborted) queued_q[head_slot] <= 1'b0;
-      if (ul_push_valid && !ul_push_aborted) queued_q[ul_push_slot] <= 1'b1;
+      if (ul_push_valid && !ul_push_aborted && !req_bypass) queued_q[ul_push_slot] <= 1'b1;
     end
   end
 
   assign ul_queued  = queued_q;
   assign ul_crowded = req_level >= CROWDED;
 
-  // first word read after the wait, negative while the slot settles
-  wire [SETTLE_W-1:0] head_settle = settle_q[head_slot];
+  // first word read after the wait, negative while the slot settles; a
+  // bypassed push has not counted its first cycle yet
+  wire [SETTLE_W-1:0] head_settle = req_bypass ? ul_push_settle + 1'b1 : settle_q[head_slot];
   wire [IWORD_W:0] head_wait = {{(IWORD_W + 1 - SETTLE_W) {1'b0}}, head_settle - 1'b1};
   wire [IWORD_W:0] head_start = (head_settle == {SETTLE_W{1'b0}}) ? {(IWORD_W + 1) {1'b0}} : -head_wait;
 
@@ -259,7 +266,7 @@ module nh_dc_unload #(
     end else begin
       dc_ro_done_valid <= 1'b0;
 
-      if (req_pop) begin
+      if (req_take) begin
         busy_q <= 1'b1;
         reading_q <= !head_aborted;
         abort_q <= head_aborted;
@@ -445,7 +452,7 @@ module nh_dc_unload #(
     end else begin
       u3_valid_q <= u2_valid_q;
       word_u3_q  <= word_u2;
-      if (req_pop) corr_q <= {CW_W{1'b0}};
+      if (req_take) corr_q <= {CW_W{1'b0}};
       else if (u3_valid_q) corr_q <= corr_q + {{(CW_W - WSUM_W) {1'b0}}, word_u3_q};
     end
   end

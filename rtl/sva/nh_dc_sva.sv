@@ -15,6 +15,7 @@ module nh_dc_sva #(
     sc_dc_dec_valid,
     sc_dc_dec_dslot,
     sc_dc_dec_stop,
+    sc_dc_dec_last,
     dc_ig_rd_valid,
     dc_ig_rd_slot,
     ig_dc_rd_valid,
@@ -60,6 +61,7 @@ module nh_dc_sva #(
   input wire [DSLOT_W-1:0] dc_sc_bnd_dslot;
   input wire dc_sc_bnd_clean;
   input wire sc_dc_dec_stop;
+  input wire sc_dc_dec_last;
   input wire sc_dc_dec_valid;
   input wire [DSLOT_W-1:0] sc_dc_dec_dslot;
   input wire dc_ig_rd_valid;
@@ -211,6 +213,27 @@ module nh_dc_sva #(
   clean_iteration_stops :
   assert property (dc_sc_bnd_valid && dc_sc_bnd_clean |=> sc_dc_dec_stop);
 
+  // An announced last iteration ends without a boundary report
+  reg [DEC_SLOTS-1:0] last_due_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_due_q <= {DEC_SLOTS{1'b0}};
+    end else begin
+      for (int m = 0; m < DEC_SLOTS; m = m + 1) begin
+        if (sc_dc_load_valid && (sc_dc_load_dslot == m[DSLOT_W-1:0])) last_due_q[m] <= 1'b0;
+        else if (sc_dc_dec_valid && sc_dc_dec_last && (sc_dc_dec_dslot == m[DSLOT_W-1:0]))
+          last_due_q[m] <= 1'b1;
+      end
+    end
+  end
+
+  last_only_with_continue :
+  assert property (sc_dc_dec_valid && sc_dc_dec_last |-> !sc_dc_dec_stop);
+
+  no_boundary_after_last :
+  assert property (dc_sc_bnd_valid |-> !last_due_q[dc_sc_bnd_dslot]);
+
   decision_only_after_boundary :
   assert property (sc_dc_dec_valid |-> $past(
       dc_sc_bnd_valid
@@ -273,9 +296,10 @@ module nh_dc_sva #(
   assert property (dc_ro_wr_valid |-> desc_open_q[dc_ro_wr_desc]);
 
   // A slot is free once its codeword stops, so besides the four slots there
-  // can be one codeword queued for unload per slot and the one being unloaded.
+  // can be one codeword queued for unload per slot, one more for a slot loaded
+  // before its announced last iteration was pushed, and the one being unloaded.
   open_codewords_bounded :
-  assert property (open_count <= 2 * DEC_SLOTS + 1);
+  assert property (open_count <= 2 * DEC_SLOTS + 2);
 
 endmodule
 
@@ -295,6 +319,7 @@ bind nh_dc nh_dc_sva #(
     .sc_dc_dec_valid    (sc_dc_dec_valid),
     .sc_dc_dec_dslot    (sc_dc_dec_dslot),
     .sc_dc_dec_stop     (sc_dc_dec_stop),
+    .sc_dc_dec_last     (sc_dc_dec_last),
     .dc_ig_rd_valid     (dc_ig_rd_valid),
     .dc_ig_rd_slot      (dc_ig_rd_slot),
     .ig_dc_rd_valid     (ig_dc_rd_valid),

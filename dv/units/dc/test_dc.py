@@ -80,6 +80,8 @@ class Job:
     abort: tuple = None
     stop_rule: object = None
     admit_at: int = 0
+    announce: bool = None
+    announced: bool = False
     code: object = None
     desc: int = -1
     islot: int = -1
@@ -98,6 +100,11 @@ class Job:
     released: int = 0
     words: list = field(default_factory=list)
     aborted_seen: bool = False
+
+    @property
+    def iterations(self):
+        """Iterations run: the boundaries reported, and an announced last iteration reports none."""
+        return len(self.boundaries) + int(self.announced)
 
     @property
     def info_bits(self):
@@ -122,6 +129,8 @@ class Harness:
         self.dut = dut
         self.log = dut._log
         self.rng = np.random.default_rng(seed_of(name))
+        self.announce_rng = np.random.default_rng(seed_of(name + "/announce"))
+        self.announce_share = 0.5
         self.cycle = 0
         self.errors = []
         self.codes = [None, None]
@@ -199,6 +208,8 @@ class Harness:
         pad = self.rng.integers(-8, 8, size=ING_DEPTH * WORD_POS - code.n)
         image = np.concatenate([job.llr.astype(np.int16), pad])
         job.words = [pack_nibbles(image[w * WORD_POS:(w + 1) * WORD_POS]) for w in range(ING_DEPTH)]
+        if job.announce is None:
+            job.announce = bool(self.announce_rng.random() < self.announce_share)
         self.queue.append(job)
 
     async def wait_idle(self, limit):
@@ -251,13 +262,15 @@ class Harness:
 
         # scheduler decision
         if self.dec_next is not None:
-            dslot, stop = self.dec_next
+            dslot, stop, last = self.dec_next
             self.drive("sc_dc_dec_valid", 1)
             self.drive("sc_dc_dec_dslot", dslot)
             self.drive("sc_dc_dec_stop", stop)
+            self.drive("sc_dc_dec_last", last)
             self.dec_next = None
         else:
             self.drive("sc_dc_dec_valid", 0)
+            self.drive("sc_dc_dec_last", 0)
 
         # ingest read data
         reply = self.ig_pipe.popleft()
@@ -393,8 +406,10 @@ class Harness:
         job = self.slot_job[dslot]
         if job is None:
             self.error(f"boundary of decoder slot {dslot}, which holds no codeword")
-            self.dec_next = (dslot, 1)
+            self.dec_next = (dslot, 1, 0)
             return
+        if job.announced:
+            self.error(f"{job.name}: boundary reported after its last iteration was announced")
         if iters != len(job.boundaries) + 1:
             self.error(f"{job.name}: boundary reports {iters} iterations after {len(job.boundaries)} boundaries")
         if job.boundaries and not job.abort:
@@ -414,9 +429,13 @@ class Harness:
             job.corr_bits = fixed.corrected_bits(job.code, job.llr, job.expected.bits, job.p, job.s)
         if stop:
             job.stop_cycle = self.cycle + 1
+        # A scheduler whose cap is reached at the next boundary may announce
+        # that iteration as the last one.
+        last = int(not stop and job.abort_cycle < 0 and iters + 1 >= job.cap and job.announce)
+        job.announced = bool(last)
         if job.abort and job.abort[0] == "boundary" and iters == job.abort[1] and job.abort_cycle < 0:
             self.set_abort(job)
-        self.dec_next = (dslot, stop)
+        self.dec_next = (dslot, stop, last)
 
     def sample_page(self):
         desc = int(self.dut.dc_ro_wr_desc.value)
@@ -509,7 +528,7 @@ class Harness:
         self.ig_pipe = deque([None] * IG_RD_LAT)
         self.dec_next = self.ct_next = self.load_next = None
         self.aborted = 0
-        for port in ("gs_tag_aborted", "sc_dc_load_valid", "sc_dc_dec_valid", "ig_dc_rd_valid"):
+        for port in ("gs_tag_aborted", "sc_dc_load_valid", "sc_dc_dec_valid", "sc_dc_dec_last", "ig_dc_rd_valid"):
             self.drive(port, 0)
 
     def check_end(self):
@@ -521,7 +540,8 @@ class Harness:
 async def start(dut, name):
     h = Harness(dut, name)
     for port in ("sc_dc_load_valid", "sc_dc_load_dslot", "sc_dc_load_islot", "sc_dc_load_cwd", "sc_dc_load_desc",
-                 "sc_dc_dec_valid", "sc_dc_dec_dslot", "sc_dc_dec_stop", "gs_tag_aborted", "ig_dc_rd_valid",
+                 "sc_dc_dec_valid", "sc_dc_dec_dslot", "sc_dc_dec_stop", "sc_dc_dec_last", "gs_tag_aborted",
+                 "ig_dc_rd_valid",
                  "ig_dc_rd_data", "ct_slot_zlog", "ct_slot_mb", "ct_slot_nb", "ct_dc_row_en", "ct_dc_row_shift"):
         h.drive(port, 0)
     dut.rst_n.value = 0
@@ -763,6 +783,7 @@ async def wait_loaded(h, job, limit=2000):
 async def test_aborted_pop_keeps_mark(dut):
     """An aborted unload entry pops while a later codeword of its slot is queued: the next load waits."""
     h = await start(dut, "aborted-pop")
+    h.announce_share = 0.0
     rng = np.random.default_rng(seed_of("aborted-pop-stimulus"))
     large = codes.r81(ZMAX)
     small = codes.random_code(rng, 4, 8, 16, name="small-4x8")
@@ -843,6 +864,7 @@ async def test_aborted_pop_keeps_mark(dut):
 async def test_abort_train_unload_queue(dut):
     """Codewords aborted at admission, one after another in every slot, while two long unloads run."""
     h = await start(dut, "abort-train")
+    h.announce_share = 0.0
     rng = np.random.default_rng(seed_of("abort-train-stimulus"))
     large = codes.r81(ZMAX)
     small = codes.random_code(rng, 4, 8, 16, name="small-4x8")
@@ -900,10 +922,9 @@ TURNAROUND_MAX = 20
 CYCLES_PER_CODEWORD_MAX = 101
 
 
-@cocotb.test()
-async def test_slot_turnaround(dut):
-    """All four slots busy with r81 codewords that stop at an 8-iteration floor: cycles per codeword and turnaround."""
-    h = await start(dut, "turnaround")
+async def measure_turnaround(dut, name, announce):
+    """Four slots busy with r81 codewords that stop at an 8-iteration floor: cycles per codeword and turnaround."""
+    h = await start(dut, name)
     rng = np.random.default_rng(seed_of("turnaround-stimulus"))
     code = codes.r81(ZMAX)
     h.set_code(0, code)
@@ -912,6 +933,7 @@ async def test_slot_turnaround(dut):
     # at most every other cycle, and ingest always holds a complete codeword.
     h.admit_delay = 2
     h.load_gaps = [2]
+    h.announce_share = float(announce)
     for i in range(FLOOR_CODEWORDS):
         while True:
             job = noisy_job(rng, h, f"floor/{i}", 0, FLOOR_EBN0_DB, cap=FLOOR, tag=60 + i % 8)
@@ -920,26 +942,33 @@ async def test_slot_turnaround(dut):
         h.submit(job)
     await h.wait_idle(FLOOR_CODEWORDS * 4 * code.m_b * FLOOR)
 
-    done = [job for job in h.finished if len(job.boundaries) == FLOOR]
+    done = [job for job in h.finished if job.iterations == FLOOR and job.announced == announce]
     if len(done) != FLOOR_CODEWORDS:
-        h.error(f"{FLOOR_CODEWORDS - len(done)} codewords did not run exactly {FLOOR} iterations")
+        h.error(f"{FLOOR_CODEWORDS - len(done)} codewords did not run exactly {FLOOR} iterations as planned")
 
     # Turnaround: the slot time lost between a codeword's last boundary and the
-    # next codeword's first one, beyond one iteration. The first two codewords
-    # of each slot cover the start, when the loads queue behind each other.
+    # next codeword's first one, beyond one iteration. An announced last
+    # iteration reports no boundary, and its end is taken one iteration after
+    # the last one reported, because every row of it issues at the slot's turn.
+    # The first two codewords of each slot cover the start, when the loads
+    # queue behind each other.
     slot_time = 4 * code.m_b
+
+    def end_of(job):
+        return job.boundaries[-1][0] + (slot_time if job.announced else 0)
+
     lost = {d: [] for d in range(DEC_SLOTS)}
     for dslot in range(DEC_SLOTS):
         jobs = sorted((job for job in done if job.dslot_used == dslot), key=lambda job: job.load_cycle)
         for old, new in zip(jobs[2:], jobs[3:]):
-            lost[dslot].append(new.boundaries[0][0] - old.boundaries[-1][0] - slot_time)
+            lost[dslot].append(new.boundaries[0][0] - end_of(old) - slot_time)
     steady = [t for values in lost.values() for t in values]
     for dslot, values in lost.items():
         shown = f"{min(values)} to {max(values)}, mean {np.mean(values):.1f}" if values else "none measured"
         h.log.info(f"decoder slot {dslot}: turnaround {shown} cycles over {len(values)} codewords")
 
     # cycles per codeword over whole rounds of four, after the first two rounds
-    ends = sorted(job.boundaries[-1][0] for job in done)
+    ends = sorted(end_of(job) for job in done)
     first = 2 * DEC_SLOTS
     rounds = (len(ends) - 1 - first) // DEC_SLOTS
     per_codeword = (ends[first + rounds * DEC_SLOTS] - ends[first]) / (rounds * DEC_SLOTS) if rounds > 0 else None
@@ -952,3 +981,15 @@ async def test_slot_turnaround(dut):
     assert max(steady) <= TURNAROUND_MAX, f"turnaround up to {max(steady)} cycles, plan {TURNAROUND_MAX}"
     assert per_codeword <= CYCLES_PER_CODEWORD_MAX, \
         f"{per_codeword:.2f} cycles per floor codeword, plan {CYCLES_PER_CODEWORD_MAX}"
+
+
+@cocotb.test()
+async def test_slot_turnaround(dut):
+    """Floor codewords whose last iteration the scheduler announces at the boundary before it."""
+    await measure_turnaround(dut, "turnaround", True)
+
+
+@cocotb.test()
+async def test_slot_turnaround_decided(dut):
+    """Floor codewords stopped by the decision at their last boundary."""
+    await measure_turnaround(dut, "turnaround-decided", False)
