@@ -44,8 +44,13 @@ CI_TESTS = [
     "test_sched_fairness_three_onus",
     "test_code_reload_traffic",
     "test_high_water_no_overflow",
+    "test_overflow_above_capacity",
     "test_shortening_sweep",
     "test_abort_in_payload",
+    "test_abort_stages",
+    "test_late_after_late",
+    "test_reset_midtraffic",
+    "test_miss_then_min_guard",
     "test_long_sink_stall",
     "test_slow_first_codeword",
     "test_high_water",
@@ -56,17 +61,35 @@ CI_TESTS = [
     "test_pslverr",
     "test_onu_counters",
     "test_counter_meets_apb",
+    "test_target1_line_rate",
+    "test_target2_isolation",
     "co_unit",
     "dc_unit",
     "dc_turnaround",
+    "dc_turnaround_decided",
     "sc_unit",
     "sc_high_water",
     "model_tests",
 ]
 
 # top-level test modules, each in dv/tests; test names are unique across them
-TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs")
+TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs", "test_abort", "test_targets")
                if (DV / "tests" / f"{m}.py").exists()]
+
+# Inter-unit nets of nh_top that tests watch, read only, to see in which stage
+# an abort or a reset landed.
+WATCHED = {"nh_top": [
+    "gs_co_valid", "gs_co_open", "gs_co_tag", "co_gs_evt_valid", "co_gs_evt_kind", "co_gs_evt_tag",
+    "gs_abort_valid", "gs_abort_tag", "gs_abort_cause", "gs_tag_aborted",
+    "co_ig_valid", "co_ig_tag", "co_ig_first", "co_ig_last",
+    "ig_sc_head_valid", "ig_sc_head_slot", "ig_sc_head_cwd", "ig_sc_level", "ig_slot_busy", "ig_slot_tags",
+    "sc_ig_admit", "sc_dc_load_valid", "sc_dc_load_dslot", "sc_dc_load_islot", "sc_dc_load_cwd",
+    "sc_dc_load_desc", "sc_dc_dec_valid", "sc_dc_dec_dslot", "sc_dc_dec_stop", "sc_ro_alloc_valid",
+    "dc_sc_slot_free", "dc_sc_bnd_valid", "dc_sc_bnd_dslot", "dc_sc_bnd_iters", "dc_sc_bnd_clean",
+    "dc_ig_rd_valid", "dc_ig_rd_slot", "dc_ig_release_valid", "dc_ig_release_slot",
+    "dc_ro_wr_valid", "dc_ro_wr_desc", "dc_ro_wr_page", "dc_ro_done_valid", "dc_ro_done_desc",
+    "dc_ro_done_iters", "dc_ro_done_aborted", "ro_gs_release_valid", "ro_gs_release_tag",
+]}
 
 # Peak memory of one Verilator build and compile, in GB, used to decide how
 # many builds can overlap.
@@ -93,6 +116,7 @@ def parse_args():
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--onus", type=int, default=32)
     ap.add_argument("--noisy", type=int, default=4)
+    ap.add_argument("--bursts", type=int, default=0, help="bursts of the target runs, 0 for their CI length")
     ap.add_argument("--full", action="store_true", help="full-length delineation run of the correlator unit")
     ap.add_argument("--jobs", type=int, default=int(os.environ.get("NH_JOBS", len(os.sched_getaffinity(0)))),
                     help="simulator processes at a time and compile jobs per build")
@@ -189,7 +213,8 @@ def port_config(top, sources, build_dir):
     config = Path(build_dir) / "ports.vlt"
     config.parent.mkdir(parents=True, exist_ok=True)
     config.write_text("`verilator_config\n" +
-                      "".join(f'public_flat_rw -module "{top}" -var "{name}"\n' for name in names))
+                      "".join(f'public_flat_rw -module "{top}" -var "{name}"\n' for name in names) +
+                      "".join(f'public_flat_rd -module "{top}" -var "{name}"\n' for name in WATCHED.get(top, ())))
     return config
 
 
@@ -367,6 +392,7 @@ def run_top(names, args, plusargs, ctx, build_dir=None, model=None, memory=None)
 
     env = {"NH_SEED": str(args.seed), "NH_ONUS": str(args.onus), "NH_NOISY": str(args.noisy),
            "NH_ZMAX": str(args.zmax), "COCOTB_LOG_LEVEL": os.environ.get("COCOTB_LOG_LEVEL", "INFO")}
+    env["NH_BURSTS"] = str(getattr(args, "bursts", 0))
     start = time.time()
     done = ctx.run_tests("nh_top", build_dir, build_dir / f"run_seed{args.seed}",
                          [(",".join(TOP_MODULES), name) for name in names], args.seed, plusargs, env)
@@ -409,6 +435,9 @@ def run_dc(names, args, plusargs, ctx):
     if "dc_turnaround" in names:
         ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround"], plusargs=plusargs, ctx=ctx)
         found.append(("dc_turnaround", ok, msg))
+    if "dc_turnaround_decided" in names:
+        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround_decided"], plusargs=plusargs, ctx=ctx)
+        found.append(("dc_turnaround_decided", ok, msg))
     return found
 
 
@@ -442,7 +471,7 @@ def main():
         groups.append(lambda: run_top(top, args, plusargs, ctx))
     if "co_unit" in names or "co_unit_full" in names:
         groups.append(lambda: run_co(args, plusargs, ctx))
-    if "dc_unit" in names or "dc_turnaround" in names:
+    if {"dc_unit", "dc_turnaround", "dc_turnaround_decided"} & set(names):
         groups.append(lambda: run_dc(names, args, plusargs, ctx))
     if "sc_unit" in names or "sc_high_water" in names:
         groups.append(lambda: run_sc(names, args, plusargs, ctx))

@@ -78,12 +78,19 @@ class Job:
     cap: int = 16
     dslot: int = None
     abort: tuple = None
+    stop_rule: object = None
+    admit_at: int = 0
+    announce: bool = None
+    announced: bool = False
     code: object = None
     desc: int = -1
     islot: int = -1
     dslot_used: int = -1
     load_cycle: int = -1
     abort_cycle: int = -1
+    stop_cycle: int = -1
+    done_cycle: int = -1
+    offered_at_stop: bool = None
     expected: object = None
     first_clean: int = None
     corr_bits: int = 0
@@ -93,6 +100,11 @@ class Job:
     released: int = 0
     words: list = field(default_factory=list)
     aborted_seen: bool = False
+
+    @property
+    def iterations(self):
+        """Iterations run: the boundaries reported, and an announced last iteration reports none."""
+        return len(self.boundaries) + int(self.announced)
 
     @property
     def info_bits(self):
@@ -117,6 +129,8 @@ class Harness:
         self.dut = dut
         self.log = dut._log
         self.rng = np.random.default_rng(seed_of(name))
+        self.announce_rng = np.random.default_rng(seed_of(name + "/announce"))
+        self.announce_share = 0.5
         self.cycle = 0
         self.errors = []
         self.codes = [None, None]
@@ -145,6 +159,7 @@ class Harness:
         self.in_reset = False
         self.stats = {"converged": 0, "failed": 0, "aborted": 0, "reuse": [0] * DEC_SLOTS, "iters": []}
         self.mb_history = [[] for _ in range(DEC_SLOTS)]
+        self.max_open = 0
         self.running = True
 
     # drive helpers
@@ -193,6 +208,8 @@ class Harness:
         pad = self.rng.integers(-8, 8, size=ING_DEPTH * WORD_POS - code.n)
         image = np.concatenate([job.llr.astype(np.int16), pad])
         job.words = [pack_nibbles(image[w * WORD_POS:(w + 1) * WORD_POS]) for w in range(ING_DEPTH)]
+        if job.announce is None:
+            job.announce = bool(self.announce_rng.random() < self.announce_share)
         self.queue.append(job)
 
     async def wait_idle(self, limit):
@@ -245,13 +262,15 @@ class Harness:
 
         # scheduler decision
         if self.dec_next is not None:
-            dslot, stop = self.dec_next
+            dslot, stop, last = self.dec_next
             self.drive("sc_dc_dec_valid", 1)
             self.drive("sc_dc_dec_dslot", dslot)
             self.drive("sc_dc_dec_stop", stop)
+            self.drive("sc_dc_dec_last", last)
             self.dec_next = None
         else:
             self.drive("sc_dc_dec_valid", 0)
+            self.drive("sc_dc_dec_last", 0)
 
         # ingest read data
         reply = self.ig_pipe.popleft()
@@ -315,6 +334,11 @@ class Harness:
 
         # slot free after load
         self.slot_free = value["dc_sc_slot_free"]
+        loaded = sum(1 for job in self.jobs.values() if 0 <= job.load_cycle <= self.cycle)
+        self.max_open = max(self.max_open, loaded)
+        for job in self.jobs.values():
+            if job.stop_cycle == self.cycle and job.dslot_used >= 0:
+                job.offered_at_stop = bool((self.slot_free >> job.dslot_used) & 1)
         for dslot in range(DEC_SLOTS):
             if not (self.slot_free >> dslot) & 1:
                 self.free_since[dslot] = None
@@ -382,8 +406,10 @@ class Harness:
         job = self.slot_job[dslot]
         if job is None:
             self.error(f"boundary of decoder slot {dslot}, which holds no codeword")
-            self.dec_next = (dslot, 1)
+            self.dec_next = (dslot, 1, 0)
             return
+        if job.announced:
+            self.error(f"{job.name}: boundary reported after its last iteration was announced")
         if iters != len(job.boundaries) + 1:
             self.error(f"{job.name}: boundary reports {iters} iterations after {len(job.boundaries)} boundaries")
         if job.boundaries and not job.abort:
@@ -395,9 +421,21 @@ class Harness:
             self.error(f"{job.name}: iteration {iters} reported clean={clean}, model's first clean iteration "
                        f"is {job.first_clean}")
         stop = int(bool(clean) or iters >= job.cap or job.abort_cycle >= 0)
+        if not stop and job.stop_rule is not None and job.stop_rule(self, job, iters):
+            # The scheduler may end a codeword at any boundary, and the model
+            # then gives the result for the count it ran.
+            stop = 1
+            job.expected = fixed.decode(job.code, job.llr, iters)
+            job.corr_bits = fixed.corrected_bits(job.code, job.llr, job.expected.bits, job.p, job.s)
+        if stop:
+            job.stop_cycle = self.cycle + 1
+        # A scheduler whose cap is reached at the next boundary may announce
+        # that iteration as the last one.
+        last = int(not stop and job.abort_cycle < 0 and iters + 1 >= job.cap and job.announce)
+        job.announced = bool(last)
         if job.abort and job.abort[0] == "boundary" and iters == job.abort[1] and job.abort_cycle < 0:
             self.set_abort(job)
-        self.dec_next = (dslot, stop)
+        self.dec_next = (dslot, stop, last)
 
     def sample_page(self):
         desc = int(self.dut.dc_ro_wr_desc.value)
@@ -455,6 +493,7 @@ class Harness:
             self.stats["iters"].append(iters)
         if job.dslot_used >= 0:
             self.stats["reuse"][job.dslot_used] += 1
+        job.done_cycle = self.cycle
         self.retire(job)
 
     def plan_load(self):
@@ -463,6 +502,8 @@ class Harness:
         if not self.free_desc or not self.free_islot:
             return
         job = self.queue[0]
+        if self.cycle + 1 < job.admit_at:
+            return
         candidates = [d for d in range(DEC_SLOTS) if (self.slot_free >> d) & 1 and d not in self.pending_free
                       and self.cycle + 1 - self.free_since[d] >= self.admit_delay]
         if job.dslot is not None:
@@ -487,7 +528,7 @@ class Harness:
         self.ig_pipe = deque([None] * IG_RD_LAT)
         self.dec_next = self.ct_next = self.load_next = None
         self.aborted = 0
-        for port in ("gs_tag_aborted", "sc_dc_load_valid", "sc_dc_dec_valid", "ig_dc_rd_valid"):
+        for port in ("gs_tag_aborted", "sc_dc_load_valid", "sc_dc_dec_valid", "sc_dc_dec_last", "ig_dc_rd_valid"):
             self.drive(port, 0)
 
     def check_end(self):
@@ -499,7 +540,8 @@ class Harness:
 async def start(dut, name):
     h = Harness(dut, name)
     for port in ("sc_dc_load_valid", "sc_dc_load_dslot", "sc_dc_load_islot", "sc_dc_load_cwd", "sc_dc_load_desc",
-                 "sc_dc_dec_valid", "sc_dc_dec_dslot", "sc_dc_dec_stop", "gs_tag_aborted", "ig_dc_rd_valid",
+                 "sc_dc_dec_valid", "sc_dc_dec_dslot", "sc_dc_dec_stop", "sc_dc_dec_last", "gs_tag_aborted",
+                 "ig_dc_rd_valid",
                  "ig_dc_rd_data", "ct_slot_zlog", "ct_slot_mb", "ct_slot_nb", "ct_dc_row_en", "ct_dc_row_shift"):
         h.drive(port, 0)
     dut.rst_n.value = 0
@@ -724,6 +766,154 @@ async def test_reset_mid_traffic(dut):
     finish(h)
 
 
+# unload queue after aborts (review rows D1 and D2)
+def stubborn_job(rng, h, name, cslot, **extra):
+    """A codeword that does not converge within ITER_MAX iterations, so only the scheduler ends it."""
+    while True:
+        job = noisy_job(rng, h, name, cslot, 0.5, cap=ITER_MAX, **extra)
+        if not fixed.decode(h.codes[cslot], job.llr, ITER_MAX).converged:
+            return job
+
+
+async def wait_loaded(h, job, limit=2000):
+    await h.wait_until(lambda: job.load_cycle >= 0, limit)
+
+
+@cocotb.test()
+async def test_aborted_pop_keeps_mark(dut):
+    """An aborted unload entry pops while a later codeword of its slot is queued: the next load waits."""
+    h = await start(dut, "aborted-pop")
+    h.announce_share = 0.0
+    rng = np.random.default_rng(seed_of("aborted-pop-stimulus"))
+    large = codes.r81(ZMAX)
+    small = codes.random_code(rng, 4, 8, 16, name="small-4x8")
+    h.set_code(0, large)
+    h.set_code(1, small)
+    h.admit_delay = 1
+    h.load_gaps = [2]
+    period = 4 * large.m_b
+    seen = {}
+
+    # Two long unloads queue up first. Then the codeword in decoder slot 3 is
+    # aborted, a third long codeword stops behind its entry, and slot 3's next
+    # codeword runs one short iteration and stops while the aborted entry
+    # still waits, so the codeword after it is admitted to a slot whose
+    # unload is queued twice.
+    def first_stop(h, job, iters):
+        if "go" not in seen:
+            return False
+        seen["first"] = h.cycle
+        return True
+
+    def second_stop(h, job, iters):
+        if "first" not in seen:
+            return False
+        seen["second"] = h.cycle
+        h.set_abort(aborted)
+        return True
+
+    def third_stop(h, job, iters):
+        # the aborted codeword reaches the unload queue within a slot cycle
+        if "second" not in seen or h.cycle < seen["second"] + DEC_SLOTS + 2:
+            return False
+        seen["third"] = h.cycle
+        return True
+
+    def reloaded_stop(h, job, iters):
+        return "third" in seen
+
+    first = stubborn_job(rng, h, "long/0", 0, dslot=0, stop_rule=first_stop, tag=70)
+    second = stubborn_job(rng, h, "long/1", 0, dslot=1, stop_rule=second_stop, tag=71)
+    third = stubborn_job(rng, h, "long/2", 0, dslot=2, stop_rule=third_stop, tag=72)
+    aborted = stubborn_job(rng, h, "aborted", 1, dslot=3, tag=73)
+    reloaded = stubborn_job(rng, h, "reloaded", 1, dslot=3, stop_rule=reloaded_stop, tag=74)
+    after = noisy_job(rng, h, "after", 1, 3.0, cap=8, dslot=3, tag=75)
+
+    # Admissions a whole number of iterations apart give the first two long
+    # codewords boundaries in neighbouring cycles, and the third one half an
+    # iteration later.
+    h.submit(first)
+    await wait_loaded(h, first)
+    second.admit_at = first.load_cycle + 2 * period
+    third.admit_at = first.load_cycle + 3 * period + period // 2
+    aborted.admit_at = third.admit_at + period
+    for job in (second, third, aborted, reloaded, after):
+        h.submit(job)
+    await h.wait_until(lambda: aborted.boundaries and third.boundaries, 4000)
+    seen["go"] = h.cycle
+    await h.wait_idle(20000)
+
+    order = sorted((first, second, aborted, third, reloaded, after), key=lambda job: job.done_cycle)
+    names = [job.name for job in order]
+    if names != ["long/0", "long/1", "aborted", "long/2", "reloaded", "after"]:
+        h.error(f"completion order {names}")
+    if not aborted.aborted_seen:
+        h.error("the aborted codeword completed normally")
+
+    # The reloaded codeword must be queued before the aborted entry pops,
+    # which is two cycles before its completion.
+    if not 0 <= reloaded.stop_cycle < aborted.done_cycle - 2:
+        h.error(f"reloaded codeword stopped in cycle {reloaded.stop_cycle}, aborted entry popped in cycle "
+                f"{aborted.done_cycle - 2}: the sequence was not reached")
+    if not 0 <= after.load_cycle < third.done_cycle:
+        h.error(f"the next codeword was loaded in cycle {after.load_cycle}, after the third long unload ended")
+    finish(h)
+
+
+@cocotb.test()
+async def test_abort_train_unload_queue(dut):
+    """Codewords aborted at admission, one after another in every slot, while two long unloads run."""
+    h = await start(dut, "abort-train")
+    h.announce_share = 0.0
+    rng = np.random.default_rng(seed_of("abort-train-stimulus"))
+    large = codes.r81(ZMAX)
+    small = codes.random_code(rng, 4, 8, 16, name="small-4x8")
+    h.set_code(0, large)
+    h.set_code(1, small)
+    h.admit_delay = 1
+    h.load_gaps = [2]
+    period = 4 * large.m_b
+
+    # two long codewords that stop in neighbouring cycles
+    first = stubborn_job(rng, h, "long/0", 0, dslot=0, tag=80)
+    second = stubborn_job(rng, h, "long/1", 0, dslot=1, tag=81)
+    first.cap = 3
+    second.cap = 2
+    h.submit(first)
+    await wait_loaded(h, first)
+    second.admit_at = first.load_cycle + period
+    h.submit(second)
+
+    # Each aborted codeword frees its slot within about ten cycles and leaves
+    # one unload entry, so behind the long unloads the entries pile up. Every
+    # third codeword instead runs one iteration and stops, and a stop decision
+    # that finds its slot not offered shows that four entries were waiting.
+    await h.wait_until(lambda: first.stop_cycle >= 0, 4000)
+    train = []
+    for i in range(24):
+        if i % 3 == 2:
+            job = noisy_job(rng, h, f"one-iteration/{i}", 1, 3.0, cap=1, tag=82 + i)
+        else:
+            job = noisy_job(rng, h, f"aborted/{i}", 1, 3.0, cap=8, tag=82 + i, abort=("admit",))
+        train.append(job)
+        h.submit(job)
+    behind = [noisy_job(rng, h, f"behind/{i}", i % 2, 3.5, cap=8, tag=110 + i) for i in range(4)]
+    for job in behind:
+        h.submit(job)
+    await h.wait_idle(20000)
+
+    # A stop whose slot is not offered in its decision cycle found four
+    # entries waiting and added a fifth, which a queue of four dropped.
+    crowded = [job.name for job in train if job.offered_at_stop is False]
+    if not crowded:
+        h.error(f"no stop met a crowded unload queue (at most {h.max_open} codewords open)")
+    h.log.info(f"stops that met a crowded unload queue: {crowded}")
+    missing = [job.name for job in train if job.abort and not job.aborted_seen]
+    if missing:
+        h.error(f"aborted codewords without an aborted completion: {missing}")
+    finish(h)
+
+
 # slot turnaround
 FLOOR = 8
 FLOOR_EBN0_DB = 2.0
@@ -732,10 +922,9 @@ TURNAROUND_MAX = 20
 CYCLES_PER_CODEWORD_MAX = 101
 
 
-@cocotb.test()
-async def test_slot_turnaround(dut):
-    """All four slots busy with r81 codewords that stop at an 8-iteration floor: cycles per codeword and turnaround."""
-    h = await start(dut, "turnaround")
+async def measure_turnaround(dut, name, announce):
+    """Four slots busy with r81 codewords that stop at an 8-iteration floor: cycles per codeword and turnaround."""
+    h = await start(dut, name)
     rng = np.random.default_rng(seed_of("turnaround-stimulus"))
     code = codes.r81(ZMAX)
     h.set_code(0, code)
@@ -744,6 +933,7 @@ async def test_slot_turnaround(dut):
     # at most every other cycle, and ingest always holds a complete codeword.
     h.admit_delay = 2
     h.load_gaps = [2]
+    h.announce_share = float(announce)
     for i in range(FLOOR_CODEWORDS):
         while True:
             job = noisy_job(rng, h, f"floor/{i}", 0, FLOOR_EBN0_DB, cap=FLOOR, tag=60 + i % 8)
@@ -752,26 +942,33 @@ async def test_slot_turnaround(dut):
         h.submit(job)
     await h.wait_idle(FLOOR_CODEWORDS * 4 * code.m_b * FLOOR)
 
-    done = [job for job in h.finished if len(job.boundaries) == FLOOR]
+    done = [job for job in h.finished if job.iterations == FLOOR and job.announced == announce]
     if len(done) != FLOOR_CODEWORDS:
-        h.error(f"{FLOOR_CODEWORDS - len(done)} codewords did not run exactly {FLOOR} iterations")
+        h.error(f"{FLOOR_CODEWORDS - len(done)} codewords did not run exactly {FLOOR} iterations as planned")
 
     # Turnaround: the slot time lost between a codeword's last boundary and the
-    # next codeword's first one, beyond one iteration. The first two codewords
-    # of each slot cover the start, when the loads queue behind each other.
+    # next codeword's first one, beyond one iteration. An announced last
+    # iteration reports no boundary, and its end is taken one iteration after
+    # the last one reported, because every row of it issues at the slot's turn.
+    # The first two codewords of each slot cover the start, when the loads
+    # queue behind each other.
     slot_time = 4 * code.m_b
+
+    def end_of(job):
+        return job.boundaries[-1][0] + (slot_time if job.announced else 0)
+
     lost = {d: [] for d in range(DEC_SLOTS)}
     for dslot in range(DEC_SLOTS):
         jobs = sorted((job for job in done if job.dslot_used == dslot), key=lambda job: job.load_cycle)
         for old, new in zip(jobs[2:], jobs[3:]):
-            lost[dslot].append(new.boundaries[0][0] - old.boundaries[-1][0] - slot_time)
+            lost[dslot].append(new.boundaries[0][0] - end_of(old) - slot_time)
     steady = [t for values in lost.values() for t in values]
     for dslot, values in lost.items():
         shown = f"{min(values)} to {max(values)}, mean {np.mean(values):.1f}" if values else "none measured"
         h.log.info(f"decoder slot {dslot}: turnaround {shown} cycles over {len(values)} codewords")
 
     # cycles per codeword over whole rounds of four, after the first two rounds
-    ends = sorted(job.boundaries[-1][0] for job in done)
+    ends = sorted(end_of(job) for job in done)
     first = 2 * DEC_SLOTS
     rounds = (len(ends) - 1 - first) // DEC_SLOTS
     per_codeword = (ends[first + rounds * DEC_SLOTS] - ends[first]) / (rounds * DEC_SLOTS) if rounds > 0 else None
@@ -784,3 +981,15 @@ async def test_slot_turnaround(dut):
     assert max(steady) <= TURNAROUND_MAX, f"turnaround up to {max(steady)} cycles, plan {TURNAROUND_MAX}"
     assert per_codeword <= CYCLES_PER_CODEWORD_MAX, \
         f"{per_codeword:.2f} cycles per floor codeword, plan {CYCLES_PER_CODEWORD_MAX}"
+
+
+@cocotb.test()
+async def test_slot_turnaround(dut):
+    """Floor codewords whose last iteration the scheduler announces at the boundary before it."""
+    await measure_turnaround(dut, "turnaround", True)
+
+
+@cocotb.test()
+async def test_slot_turnaround_decided(dut):
+    """Floor codewords stopped by the decision at their last boundary."""
+    await measure_turnaround(dut, "turnaround-decided", False)
