@@ -71,7 +71,7 @@ test-dc: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests dc_unit --seed $(SEED) --jobs $(JOBS)
 
 test-sc: $(VENV_STAMP)
-	$(VENV)/bin/python dv/run.py --tests sc_unit,sc_high_water --seed $(SEED) --jobs $(JOBS)
+	$(VENV)/bin/python dv/run.py --tests sc_unit --seed $(SEED) --jobs $(JOBS)
 
 accuracy: $(VENV_STAMP)
 	$(VENV)/bin/python dv/model/accuracy.py --z 256 --words 20000

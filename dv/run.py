@@ -68,7 +68,6 @@ CI_TESTS = [
     "dc_turnaround",
     "dc_turnaround_decided",
     "sc_unit",
-    "sc_high_water",
     "model_tests",
 ]
 
@@ -441,19 +440,11 @@ def run_dc(names, args, plusargs, ctx):
     return found
 
 
-def run_sc(names, args, plusargs, ctx):
+def run_sc(args, plusargs, ctx):
     import run_sc
 
-    # the forced stops at the high-water mark are their own entry, so that
-    # their known failure does not hide the other scheduler unit tests
-    found = []
-    if "sc_unit" in names:
-        ok, msg = run_sc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
-        found.append(("sc_unit", ok, msg))
-    if "sc_high_water" in names:
-        ok, msg = run_sc.run(ROOT, args.seed, tests=run_sc.HIGH_WATER_TESTS, plusargs=plusargs, ctx=ctx)
-        found.append(("sc_high_water", ok, msg))
-    return found
+    ok, msg = run_sc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
+    return [("sc_unit", ok, msg)]
 
 
 def main():
@@ -473,8 +464,8 @@ def main():
         groups.append(lambda: run_co(args, plusargs, ctx))
     if {"dc_unit", "dc_turnaround", "dc_turnaround_decided"} & set(names):
         groups.append(lambda: run_dc(names, args, plusargs, ctx))
-    if "sc_unit" in names or "sc_high_water" in names:
-        groups.append(lambda: run_sc(names, args, plusargs, ctx))
+    if "sc_unit" in names:
+        groups.append(lambda: run_sc(args, plusargs, ctx))
     if "model_tests" in names:
         groups.append(run_model_tests)
 

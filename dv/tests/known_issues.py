@@ -7,7 +7,4 @@ KNOWN_ISSUES = {
     "dc_turnaround_decided": "decoder slot turnaround is 24 cycles (102 cycles per floor codeword) against the "
                              "planned 20 (101) when the stop is decided at the last boundary, because the load "
                              "command follows the stop decision. nh_sc does not announce last iterations yet",
-    "sc_high_water": "with the ingest level held at or above the high-water mark, codewords loaded after a round of "
-                     "stops pass boundary after boundary without a forced stop, against the iteration scheduler "
-                     "rule of the design description",
 }

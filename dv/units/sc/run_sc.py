@@ -5,11 +5,9 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 TESTS = ["test_admission", "test_admission_meets_abort", "test_floor_and_cap", "test_pool_accounting",
-         "test_soft_mark", "test_high_mark", "test_fairness", "test_fairness_quantum", "test_deficit_reset",
-         "test_reset_mid_traffic", "test_random_tight_pool", "test_random_many_onus"]
-
-# forced stops at the high-water mark, a listed known issue
-HIGH_WATER_TESTS = ["test_high_mark_after_refusals", "test_random_busy_line"]
+         "test_soft_mark", "test_high_mark", "test_high_mark_after_refusals", "test_fairness",
+         "test_fairness_quantum", "test_deficit_reset", "test_reset_mid_traffic", "test_random_busy_line",
+         "test_random_tight_pool", "test_random_many_onus"]
 ZMAX = 64
 
 

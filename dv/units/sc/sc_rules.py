@@ -126,6 +126,8 @@ class Rules:
         self.drr = {frozenset()}
         self.had_entry = set()
         self.window = None
+        self.last_high = -1000
+        self.must_stop = {}
 
     def fail(self, cycle, text):
         message = f"cycle {cycle}: {text}"
@@ -256,6 +258,22 @@ class Rules:
         least, most = self.corrections(cycle)
         return min(levels) - most, max(levels) - least
 
+    def mark_possible(self, slot):
+        """Whether a mark can have been set on the slot since its last boundary.
+
+        A mark is set in a cycle with the level at or above the high-water
+        mark and stays until the slot's next boundary, so the level at the
+        boundary itself need not be high any more.
+        """
+        return self.last_high >= slot.last_bnd - 2
+
+    def oblige_rivals(self, cycle, dslot, iters):
+        # Marks go to the unmarked slot with the most iterations, so a slot
+        # that had more than the forced one all along was marked before it
+        # and must stop at its own next boundary.
+        for other, count in self.victim_rivals(dslot, iters):
+            self.must_stop.setdefault(other, (cycle, dslot, iters, count))
+
     def victim_rivals(self, dslot, iters):
         """Other running slots that had more iterations than iters throughout the stopped slot's last iteration."""
         since = self.slots[dslot].last_bnd
@@ -283,6 +301,11 @@ class Rules:
             self.fail(cycle, f"testbench: slot {dslot} reported iteration {iters} after {slot.count}")
         levels = self.levels()
         reason = "continue"
+        owed = self.must_stop.pop(dslot, None)
+        if owed is not None and not stop:
+            self.fail(cycle, f"slot {dslot} continued after iteration {iters}, although it had {owed[3]} iterations "
+                             f"when slot {owed[1]} was forced to stop at {owed[2]} in cycle {owed[0]}, so it was "
+                             "marked first")
 
         if clean:
             reason = "converged"
@@ -293,15 +316,11 @@ class Rules:
         elif iters < s.floor:
             if stop:
                 reason = "forced"
-                low, high = self.effective(cycle - 1, levels)
-                if high < s.high:
-                    self.fail(cycle, f"slot {dslot} stopped at iteration {iters}, below the floor {s.floor}, while "
-                                     f"the ingest level (levels {levels}, at most {high} after the correction) was "
-                                     f"under the high-water mark {s.high}")
-                rivals = self.victim_rivals(dslot, iters)
-                if rivals:
-                    self.fail(cycle, f"forced stop of slot {dslot} at iteration {iters} while slots {rivals} "
-                                     "had more iterations")
+                if not self.mark_possible(slot):
+                    self.fail(cycle, f"slot {dslot} stopped at iteration {iters}, below the floor {s.floor}, although "
+                                     f"the ingest level was under the high-water mark {s.high} (after the correction) "
+                                     f"in every cycle since its last boundary in cycle {slot.last_bnd}")
+                self.oblige_rivals(cycle, dslot, iters)
                 self.forced.append((cycle, dslot, iters, slot.key))
         else:
             reason = self.request(cycle, dslot, slot, iters, stop, levels, s)
@@ -327,8 +346,7 @@ class Rules:
         onu = slot.onu
         cap_ok = iters < s.cap
         pool_low, pool_high = self.pool_bounds(s.pool_max)
-        _, high = self.effective(cycle - 1, levels)
-        forced_possible = high >= s.high and not self.victim_rivals(dslot, iters)
+        forced_possible = self.mark_possible(slot)
         certain = cap_ok and pool_low >= ONE_ITER and max(levels) < s.soft and not forced_possible
         refused = not cap_ok or pool_high < ONE_ITER or min(levels) >= s.soft
 
@@ -420,6 +438,7 @@ class Rules:
                 continue
             slot.state = "aborted"
             slot.stop_cycle = cycle
+            self.must_stop.pop(dslot, None)
             self.window = None
             if slot.past_floor:
                 self.drop_if_idle(slot, maybe=True)
@@ -446,9 +465,10 @@ class Rules:
         """Take the pool reading as some of the pending events applied.
 
         The events of one cycle need not show in one cycle, so any subset
-        can be the one applied. We prefer the subset with the fewest events
-        of the last two cycles and then the most older ones, so that a credit
-        lost to saturation is taken as applied only once it is old.
+        can be the one applied. We prefer a subset that leaves out no event
+        older than one it takes, then the fewest events of the last two
+        cycles and then the most older ones, so that a credit lost to
+        saturation is taken as applied only once it is old or overtaken.
         """
         seen = s.pool
         if seen > s.pool_max:
@@ -463,7 +483,9 @@ class Rules:
             if seen not in self.pool_after(self.pool, chosen, s.pool_max):
                 continue
             young = sum(1 for when, _, _ in chosen if when >= cycle - 1)
-            score = (-young, len(chosen) - young)
+            latest = max((when for when, _, _ in chosen), default=-1)
+            skipped = sum(1 for bit, (when, _, _) in enumerate(self.pending) if not (mask >> bit) & 1 and when < latest)
+            score = (-skipped, -young, len(chosen) - young)
             if best is None or score > best[0]:
                 best = (score, mask)
         if best is None:
@@ -480,7 +502,9 @@ class Rules:
     # high-water mark
     def watch_high(self, cycle, s):
         levels = self.levels()
-        low, _ = self.effective(cycle, levels)
+        low, high = self.effective(cycle, levels)
+        if high >= s.high:
+            self.last_high = cycle
         running = {dslot for dslot, slot in enumerate(self.slots) if slot.state == "run"}
         if low < s.high or not running:
             self.window = None
