@@ -32,7 +32,20 @@ module nh_sc_sva (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Checks start at the first reset, because $past before it sees the random
+  // start-up state of the flops.
+  reg reset_seen_q = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  default disable iff (!rst_n || !reset_seen_q);
+
+  // The decoder can withdraw a free slot in the pulse cycle while its unload
+  // queue is crowded, and the load still lands, so admission is checked
+  // against the decision cycle.
+  reg [3:0] slot_free_q;
+  always @(posedge clk) slot_free_q <= dc_sc_slot_free;
 
   // admission
   admission_pulses_agree :
@@ -43,7 +56,7 @@ module nh_sc_sva (
 
   admission_within_resources :
   assert property (sc_ig_admit |->
-                   dc_sc_slot_free[sc_dc_load_dslot] && ro_sc_desc_avail &&
+                   slot_free_q[sc_dc_load_dslot] && ro_sc_desc_avail &&
                    ({3'd0, sc_ro_alloc_pages} <= ro_sc_pages_free));
 
   // every boundary is answered in the next cycle, and only then
