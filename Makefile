@@ -96,15 +96,21 @@ SYN_UNITS := nh_ig nh_co nh_gs nh_ro nh_rg nh_ct nh_sc
 SYN_WORK := $(abspath $(BUILD)/syn)
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(1) ZMAX=$(2)
+SYN_STA_LIMIT ?= 2h
+syn_empty :=
+syn_space := $(syn_empty) $(syn_empty)
 SYN_STA = $(call SYN_FLOW,$(1),$(2)) run RUN_SCRIPT=$(abspath syn/nh_sta.tcl) \
-  OPENROAD_EXE=$$(command -v sta) RUN_LOG_NAME_STEM=1_3_sta NH_STA_STEP="$(3)"
+  OPENROAD_EXE="timeout $(SYN_STA_LIMIT) $$(command -v sta)" \
+  RUN_LOG_NAME_STEM=1_3_sta_$(subst $(syn_space),_,$(3)) NH_STA_STEP="$(3)"
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(1)_z$(2)/base
 SYN_REPORTS = $(foreach design,$(1),$(SYN_WORK)/reports/asap7/$(design)_z$(2)/base)
 SYN_MODEL = $(SYN_WORK)/models/$(1)_z$(2)_WC.lib
 
 # one target per design and ZMAX, such as syn-unit-nh_dc_col-256. A unit's
 # report and model are redone only where they are older than its netlist, and
-# the decoder and top are always timed again over the current models.
+# the decoder and top are always timed again over the current models. Every
+# report comes from OpenSTA through syn/nh_sta.tcl. A timing run that passes
+# SYN_STA_LIMIT is killed and leaves no report, so a stall fails its target.
 syn_design = $(word 1,$(subst -, ,$*))
 syn_zmax = $(word 2,$(subst -, ,$*))
 syn_netlist = $(call SYN_RESULTS,$(1),$(2))/1_2_yosys.v
@@ -119,19 +125,23 @@ syn-flow-home:
 syn-unit-%: syn-flow-home
 	$(call SYN_FLOW,$(syn_design),$(syn_zmax)) synth
 	$(call syn_stale,$(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt,$(syn_design),$(syn_zmax)) \
-	  $(call SYN_FLOW,$(syn_design),$(syn_zmax)) synth-report
+	  $(call SYN_STA,$(syn_design),$(syn_zmax),report)
+	test -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt
 
 syn-model-%: syn-unit-%
 	$(call syn_stale,$(call SYN_MODEL,$(syn_design),$(syn_zmax)),$(syn_design),$(syn_zmax)) \
 	  $(call SYN_STA,$(syn_design),$(syn_zmax),model)
+	test -f $(call SYN_MODEL,$(syn_design),$(syn_zmax))
 
 syn-nh_dc-%: $(foreach part,$(SYN_DC_PARTS),syn-model-$(part)-%)
 	$(call SYN_FLOW,nh_dc,$*) $(call syn_netlist,nh_dc,$*)
 	$(call SYN_STA,nh_dc,$*,report model)
+	test -f $(call SYN_REPORTS,nh_dc,$*)/1_Post_synthesis.rpt -a -f $(call SYN_MODEL,nh_dc,$*)
 
 syn-nh_top-%: $(foreach unit,$(SYN_UNITS),syn-model-$(unit)-%) syn-nh_dc-%
 	$(call SYN_FLOW,nh_top,$*) $(call syn_netlist,nh_top,$*)
 	$(call SYN_STA,nh_top,$*,report)
+	test -f $(call SYN_REPORTS,nh_top,$*)/1_Post_synthesis.rpt
 
 # Every design is attempted before the report, which fails on any missing one
 synth:

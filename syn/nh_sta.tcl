@@ -32,8 +32,12 @@ proc report_section { file title command } {
   uplevel #0 "$command >> $file"
 }
 
+# Reports and models are written under a temporary name and renamed when
+# complete, so a run that is killed leaves none behind.
 if { "report" in $::env(NH_STA_STEP) } {
-  set report $::env(REPORTS_DIR)/1_Post_synthesis.rpt
+  set final $::env(REPORTS_DIR)/1_Post_synthesis.rpt
+  file delete $final
+  set report $final.tmp
   close [open $report w]
   report_section $report "Post synthesis report_tns" "report_tns"
   report_section $report "Post synthesis report_wns" "report_wns"
@@ -44,6 +48,7 @@ if { "report" in $::env(NH_STA_STEP) } {
     "report_checks -path_delay max -fields {slew cap input net fanout} -format full_clock_expanded"
   report_section $report "Post synthesis report_checks -unconstrained" \
     "report_checks -unconstrained -fields {slew cap input net fanout} -format full_clock_expanded"
+  file rename -force $report $final
 }
 
 # The models leave out the port delays of the SDC, so a path that crosses a
@@ -52,7 +57,14 @@ if { "model" in $::env(NH_STA_STEP) } {
   file mkdir $::env(NH_MODEL_DIR)
   set_clock_latency -source 0 [all_clocks]
   foreach corner $::env(CORNERS) {
-    write_timing_model -scene $corner -library_name $::env(DESIGN_NICKNAME)_$corner \
-      $::env(NH_MODEL_DIR)/$::env(DESIGN_NICKNAME)_$corner.lib
+    file delete $::env(NH_MODEL_DIR)/$::env(DESIGN_NICKNAME)_$corner.lib
+  }
+  foreach corner $::env(CORNERS) {
+    set model $::env(NH_MODEL_DIR)/$::env(DESIGN_NICKNAME)_$corner.lib
+    write_timing_model -scene $corner -library_name $::env(DESIGN_NICKNAME)_$corner $model.tmp
+  }
+  foreach corner $::env(CORNERS) {
+    set model $::env(NH_MODEL_DIR)/$::env(DESIGN_NICKNAME)_$corner.lib
+    file rename -force $model.tmp $model
   }
 }
