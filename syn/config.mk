@@ -26,8 +26,14 @@ NH_COMMON := $(filter $(NH_RTL)/common/%,$(abspath $(addprefix $(NH_RTL)/,$(NH_C
 ifeq ($(DESIGN_NAME),nh_top)
   NH_SOURCES := $(call nh_list,$(NH_RTL)/nh_top.f)
 else ifeq ($(NH_UNIT),dc)
-  # the column slices take their rotator from the code table unit
-  NH_SOURCES := $(NH_COMMON) $(call nh_list,$(NH_RTL)/nh_dc.f) $(call nh_list,$(NH_RTL)/nh_ct.f)
+  # The column slices take their rotator from the code table unit. A decoder
+  # part reads only the files of the modules under it, found from the instance
+  # lines, so an edit elsewhere in the decoder leaves its netlist current.
+  NH_DC_FILES := $(NH_COMMON) $(call nh_list,$(NH_RTL)/nh_dc.f) $(call nh_list,$(NH_RTL)/nh_ct.f)
+  nh_file = $(filter %/$(1).v,$(NH_DC_FILES))
+  nh_under = $(sort $(1) $(foreach child,$(shell sed -n 's/^ *\(nh_[a-z0-9_]*\) .*/\1/p' \
+      $(call nh_file,$(1))),$(call nh_under,$(child))))
+  NH_SOURCES := $(foreach module,$(call nh_under,$(DESIGN_NAME)),$(call nh_file,$(module)))
 else ifneq ($(wildcard $(NH_RTL)/nh_$(NH_UNIT).f),)
   NH_SOURCES := $(NH_COMMON) $(call nh_list,$(NH_RTL)/nh_$(NH_UNIT).f)
 else
