@@ -97,20 +97,24 @@ SYN_WORK := $(abspath $(BUILD)/syn)
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(1) ZMAX=$(2)
 SYN_STA_LIMIT ?= 2h
+SYN_CORNERS := WC BC
 syn_empty :=
 syn_space := $(syn_empty) $(syn_empty)
-SYN_STA = $(call SYN_FLOW,$(1),$(2)) run RUN_SCRIPT=$(abspath syn/nh_sta.tcl) \
-  OPENROAD_EXE="timeout $(SYN_STA_LIMIT) $$(command -v sta)" \
-  RUN_LOG_NAME_STEM=1_3_sta_$(subst $(syn_space),_,$(3)) NH_STA_STEP="$(3)"
+SYN_STA = $(foreach corner,$(SYN_CORNERS),$(call SYN_FLOW,$(1),$(2)) run \
+  RUN_SCRIPT=$(abspath syn/nh_sta.tcl) OPENROAD_EXE="timeout $(SYN_STA_LIMIT) $$(command -v sta)" \
+  RUN_LOG_NAME_STEM=1_3_sta_$(subst $(syn_space),_,$(3))_$(corner) NH_STA_STEP="$(3)" \
+  NH_STA_CORNER=$(corner) &&) true
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(1)_z$(2)/base
 SYN_REPORTS = $(foreach design,$(1),$(SYN_WORK)/reports/asap7/$(design)_z$(2)/base)
 SYN_MODEL = $(SYN_WORK)/models/$(1)_z$(2)_WC.lib
 
 # one target per design and ZMAX, such as syn-unit-nh_dc_col-256. A unit's
-# report and model are redone only where they are older than its netlist, and
+# report and model are redone only where they are older than its netlist (the
+# last corner's are checked, because the corners run in order), and
 # the decoder and top are always timed again over the current models. Every
-# report comes from OpenSTA through syn/nh_sta.tcl. A timing run that passes
-# SYN_STA_LIMIT is killed and leaves no report, so a stall fails its target.
+# report comes from OpenSTA through syn/nh_sta.tcl, one run per corner of
+# syn/config.mk. A timing run that passes SYN_STA_LIMIT is killed and leaves no
+# report, so a stall fails its target.
 syn_design = $(word 1,$(subst -, ,$*))
 syn_zmax = $(word 2,$(subst -, ,$*))
 syn_netlist = $(call SYN_RESULTS,$(1),$(2))/1_2_yosys.v
@@ -124,19 +128,22 @@ syn-flow-home:
 
 syn-unit-%: syn-flow-home
 	$(call SYN_FLOW,$(syn_design),$(syn_zmax)) synth
-	$(call syn_stale,$(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt,$(syn_design),$(syn_zmax)) \
+	$(call syn_stale,$(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis_BC.rpt,$(syn_design),$(syn_zmax)) \
 	  $(call SYN_STA,$(syn_design),$(syn_zmax),report)
-	test -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt
+	test -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt -a \
+	  -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis_BC.rpt
 
 syn-model-%: syn-unit-%
-	$(call syn_stale,$(call SYN_MODEL,$(syn_design),$(syn_zmax)),$(syn_design),$(syn_zmax)) \
+	$(call syn_stale,$(subst _WC.lib,_BC.lib,$(call SYN_MODEL,$(syn_design),$(syn_zmax))),$(syn_design),$(syn_zmax)) \
 	  $(call SYN_STA,$(syn_design),$(syn_zmax),model)
-	test -f $(call SYN_MODEL,$(syn_design),$(syn_zmax))
+	test -f $(call SYN_MODEL,$(syn_design),$(syn_zmax)) -a \
+	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,$(syn_design),$(syn_zmax)))
 
 syn-nh_dc-%: $(foreach part,$(SYN_DC_PARTS),syn-model-$(part)-%)
 	$(call SYN_FLOW,nh_dc,$*) $(call syn_netlist,nh_dc,$*)
 	$(call SYN_STA,nh_dc,$*,report model)
-	test -f $(call SYN_REPORTS,nh_dc,$*)/1_Post_synthesis.rpt -a -f $(call SYN_MODEL,nh_dc,$*)
+	test -f $(call SYN_REPORTS,nh_dc,$*)/1_Post_synthesis.rpt -a -f $(call SYN_MODEL,nh_dc,$*) -a \
+	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,nh_dc,$*))
 
 syn-nh_top-%: $(foreach unit,$(SYN_UNITS),syn-model-$(unit)-%) syn-nh_dc-%
 	$(call SYN_FLOW,nh_top,$*) $(call syn_netlist,nh_top,$*)

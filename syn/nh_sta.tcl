@@ -1,14 +1,21 @@
 # Timing of a synthesized netlist in OpenSTA, run through the flow's run target
-# with its environment. NH_STA_STEP lists the steps: report writes the timing
-# report of a design whose units are black boxes, model writes the design's
-# own timing models for the level above.
+# with its environment, once per corner (NH_STA_CORNER). NH_STA_STEP lists the
+# steps: report writes the timing report, model writes the design's timing
+# model for the level above.
+
+# Each corner is timed in its own run. With both corners defined in one run,
+# OpenSTA stalls on designs with many XOR cells (nh_dc_unload ran for hours in
+# report_tns, against under three minutes per corner), because the XOR arcs of
+# the fast library do not match those of the slow one.
+set corner $::env(NH_STA_CORNER)
+if { $corner ni $::env(CORNERS) } {
+  error "NH_STA_CORNER $corner is not one of the flow's corners $::env(CORNERS)"
+}
 
 # OpenSTA needs no LEF, so it links the black boxes from their Liberty models
-define_corners {*}$::env(CORNERS)
-foreach corner $::env(CORNERS) {
-  foreach lib $::env(${corner}_LIB_FILES) {
-    read_liberty -corner $corner $lib
-  }
+define_corners $corner
+foreach lib $::env(${corner}_LIB_FILES) {
+  read_liberty -corner $corner $lib
 }
 
 # OpenSTA reads no parameter overrides, so the black-box instances lose theirs
@@ -34,8 +41,14 @@ proc report_section { file title command } {
 
 # Reports and models are written under a temporary name and renamed when
 # complete, so a run that is killed leaves none behind.
+# The report of the setup corner keeps the flow's name, the others are named
+# by corner.
 if { "report" in $::env(NH_STA_STEP) } {
-  set final $::env(REPORTS_DIR)/1_Post_synthesis.rpt
+  if { $corner eq $::env(CORNER) } {
+    set final $::env(REPORTS_DIR)/1_Post_synthesis.rpt
+  } else {
+    set final $::env(REPORTS_DIR)/1_Post_synthesis_$corner.rpt
+  }
   file delete $final
   set report $final.tmp
   close [open $report w]
@@ -46,6 +59,8 @@ if { "report" in $::env(NH_STA_STEP) } {
     "report_checks -path_delay min -fields {slew cap input net fanout} -format full_clock_expanded"
   report_section $report "Post synthesis report_checks -path_delay max" \
     "report_checks -path_delay max -fields {slew cap input net fanout} -format full_clock_expanded"
+  report_section $report "Post synthesis worst endpoints -format end" \
+    "report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end"
   report_section $report "Post synthesis report_checks -unconstrained" \
     "report_checks -unconstrained -fields {slew cap input net fanout} -format full_clock_expanded"
   file rename -force $report $final
@@ -56,15 +71,8 @@ if { "report" in $::env(NH_STA_STEP) } {
 if { "model" in $::env(NH_STA_STEP) } {
   file mkdir $::env(NH_MODEL_DIR)
   set_clock_latency -source 0 [all_clocks]
-  foreach corner $::env(CORNERS) {
-    file delete $::env(NH_MODEL_DIR)/$::env(DESIGN_NICKNAME)_$corner.lib
-  }
-  foreach corner $::env(CORNERS) {
-    set model $::env(NH_MODEL_DIR)/$::env(DESIGN_NICKNAME)_$corner.lib
-    write_timing_model -scene $corner -library_name $::env(DESIGN_NICKNAME)_$corner $model.tmp
-  }
-  foreach corner $::env(CORNERS) {
-    set model $::env(NH_MODEL_DIR)/$::env(DESIGN_NICKNAME)_$corner.lib
-    file rename -force $model.tmp $model
-  }
+  set model $::env(NH_MODEL_DIR)/$::env(DESIGN_NICKNAME)_$corner.lib
+  file delete $model
+  write_timing_model -scene $corner -library_name $::env(DESIGN_NICKNAME)_$corner $model.tmp
+  file rename -force $model.tmp $model
 }
