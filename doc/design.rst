@@ -314,6 +314,11 @@ the queues more time to drain.
 
 The overrun check stays in the engine as a guard, so a queue that would
 overrun drops its burst with cause overflow instead of writing a broken word.
+
+An abort drops the queued words of its burst in the cycle after the abort bit
+is set. A complete word that reaches the head in the cycle the bit is set is
+still written. Its slot is freed in that cycle and the word is never read,
+and the slot memories' enables do not depend on the abort vector.
 The ingest checker asserts that this never happens while a slot is free.
 
 Decoder pipeline
@@ -331,11 +336,17 @@ the same slot's next row at ``t + 4`` reads updated values. The stages are:
    compressed message.
 
 The old message of a row is read from the slot's message bank two cycles before
-its issue into a holding register. In any cycle the message write belongs to
-slot ``(t - 3) mod 4`` and the read to slot ``(t + 2) mod 4``, so the single
-port of each bank sees at most one access. During a codeword's first iteration
-the old message reads as zero under a per-slot flag set at load, because the
-bank still holds the previous codeword's messages.
+its issue into a holding register. The new message is registered after stage 4
+and written in the cycle after. Each bank's enable and address are registered
+per bank, the read's from the code table request in pre-stage p3, so that
+flops rather than gates drive the pins of the bank's macros. In any cycle the
+message write belongs to slot ``t mod 4`` (the row issued four cycles earlier)
+and the read to slot ``(t + 2) mod 4``, so the single port of each bank sees
+at most one access. A row's message is next read one iteration after its
+write, at least 14 cycles later. During a codeword's first iteration the old
+message reads as zero under a per-slot flag set at load, because the bank
+still holds the previous codeword's messages. The read is issued all the same,
+which is harmless because the bank has no other access in that cycle.
 
 Each of the 64 column slices holds the posteriors of its column for the four
 slots, rotated by the shift of the last row that touched the column, with a
@@ -349,8 +360,9 @@ sign-change checks. Unload reads the first ``Z`` entries.
 
 Check-node groups of eight each take all 64 columns with the row's enable
 mask. Messages are stored compressed: the two offset magnitudes, the index of
-the first minimum and the signs of the enabled edges in column order, with the
-burst tag for an assertion.
+the first minimum and the signs of the enabled edges in column order. A bank
+word holds one row for every check node and the row's burst tag once, which an
+assertion checks against the slot's tag.
 
 Decoder slots
 -------------

@@ -4,9 +4,10 @@
 # model for the level above.
 
 # Each corner is timed in its own run. With both corners defined in one run,
-# OpenSTA stalls on designs with many XOR cells (nh_dc_unload ran for hours in
-# report_tns, against under three minutes per corner), because the XOR arcs of
-# the fast library do not match those of the slow one.
+# OpenSTA stalls on nh_dc_unload, which has about 18,000 XOR cells: report_tns
+# had not finished after 12 minutes, against under three minutes with either
+# corner alone. OpenSTA warns that the XOR arcs of the fast library do not
+# match those of the slow one, which is the likely cause.
 set corner $::env(NH_STA_CORNER)
 if { $corner ni $::env(CORNERS) } {
   error "NH_STA_CORNER $corner is not one of the flow's corners $::env(CORNERS)"

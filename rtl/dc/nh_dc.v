@@ -54,7 +54,6 @@ module nh_dc #(
   localparam GROUP = 8;
   localparam GROUPS = ZMAX / GROUP;
   localparam MOVE_W = COL_W * NB_MAX;
-  localparam ENTRY_W = MSG_W + TAG_W;
   localparam CELLS = NB_MAX * ZMAX;
   localparam SETTLE_W = 3;
 
@@ -141,7 +140,9 @@ module nh_dc #(
   wire [NB_MAX-1:0] s5_flip;
 
   // message memory
-  wire [ZMAX*ENTRY_W-1:0] s1_msg;
+  wire [DSLOT_W-1:0] p3_slot;
+  wire [ZMAX*MSG_W-1:0] s1_msg;
+  wire [TAG_W-1:0] s1_msg_tag;
   wire [ZMAX*MSG_W-1:0] s4_msg;
   wire [DEC_SLOTS-1:0] bank_read;
   wire [DEC_SLOTS-1:0] bank_write;
@@ -253,16 +254,23 @@ module nh_dc #(
   );
 
   // message memory
+  // The code table request of a cycle is the message read of the next, whose
+  // slot is the one after, because slots take turns. A row that reads its
+  // messages as zero is fetched all the same.
+  assign p3_slot = p2_slot + 1'b1;
+
   nh_dc_msg #(
       .ZMAX(ZMAX)
   ) u_msg (
       .clk       (clk),
-      .p2_read   (p2_read),
-      .p2_slot   (p2_slot),
-      .p2_row    (p2_row),
+      .rst_n     (rst_n),
+      .p3_read   (dc_ct_rd_valid),
+      .p3_slot   (p3_slot),
+      .p3_row    (dc_ct_rd_row),
       .p1_slot   (p1_slot),
       .p1_zero   (p1_zero),
       .s1_msg    (s1_msg),
+      .s1_msg_tag(s1_msg_tag),
       .s4_write  (s4_msg_write),
       .s4_slot   (s4_slot),
       .s4_row    (s4_row),
@@ -350,7 +358,7 @@ module nh_dc #(
     wire [GROUP*NB_MAX*MAG_W-1:0] group_new_mag;
 
     for (z = 0; z < GROUP; z = z + 1) begin : g_member
-      assign group_msg[z*MSG_W+:MSG_W] = s1_msg[(g*GROUP+z)*ENTRY_W+:MSG_W];
+      assign group_msg[z*MSG_W+:MSG_W] = s1_msg[(g*GROUP+z)*MSG_W+:MSG_W];
       assign g_node[g*GROUP+z].old_sign = group_old_sign[z*NB_MAX+:NB_MAX];
       assign g_node[g*GROUP+z].old_mag = group_old_mag[z*NB_MAX*MAG_W+:NB_MAX*MAG_W];
       assign group_mag[z*NB_MAX*MIN_W+:NB_MAX*MIN_W] = g_node[g*GROUP+z].mag;

@@ -1,17 +1,21 @@
-// Decoder message memory: one single-port bank per slot, addressed by row.
-// The old message of a row is read two cycles before the row issues and held
-// for stage 1, while stage 4 writes the new one. In any cycle the read and the
-// write belong to different slots, so each bank sees one access at most.
+// Decoder message memory: one single-port bank per slot, addressed by row. A
+// bank word holds the compressed messages of one row for every check node and
+// the row's burst tag once. The read of a row is set up from the code table
+// request (p3), issued in p2 and held for stage 1. The write of stage 4 is
+// registered and lands in stage 5. Slots take turns, so the read and the write
+// of a cycle always belong to different banks.
 module nh_dc_msg #(
     parameter ZMAX = 64
 ) (
     clk,
-    p2_read,
-    p2_slot,
-    p2_row,
+    rst_n,
+    p3_read,
+    p3_slot,
+    p3_row,
     p1_slot,
     p1_zero,
     s1_msg,
+    s1_msg_tag,
     s4_write,
     s4_slot,
     s4_row,
@@ -23,67 +27,85 @@ module nh_dc_msg #(
 
   `include "nh_defs.vh"
 
-  localparam ENTRY_W = MSG_W + TAG_W;
-  localparam BANK_W = ZMAX * ENTRY_W;
+  localparam MSGS_W = ZMAX * MSG_W;
+  localparam BANK_W = MSGS_W + TAG_W;
 
   input wire clk;
+  input wire rst_n;
 
-  input wire p2_read;
-  input wire [DSLOT_W-1:0] p2_slot;
-  input wire [ROW_W-1:0] p2_row;
+  input wire p3_read;
+  input wire [DSLOT_W-1:0] p3_slot;
+  input wire [ROW_W-1:0] p3_row;
   input wire [DSLOT_W-1:0] p1_slot;
   input wire p1_zero;
-  output reg [BANK_W-1:0] s1_msg;
+  output reg [MSGS_W-1:0] s1_msg;
+  output reg [TAG_W-1:0] s1_msg_tag;
 
   input wire s4_write;
   input wire [DSLOT_W-1:0] s4_slot;
   input wire [ROW_W-1:0] s4_row;
   input wire [TAG_W-1:0] s4_tag;
-  input wire [ZMAX*MSG_W-1:0] s4_msg;
+  input wire [MSGS_W-1:0] s4_msg;
 
   output wire [DEC_SLOTS-1:0] bank_read;
   output wire [DEC_SLOTS-1:0] bank_write;
 
   genvar b;
-  genvar z;
 
-  // entries carry the burst tag
-  wire [BANK_W-1:0] wr_data;
+  // Bank requests are registered per bank, so flops and not gates drive the
+  // macro pins. A bank's pins fan out to every macro of the bank.
+  reg [DEC_SLOTS-1:0] bank_ce_q;
+  reg [DEC_SLOTS-1:0] bank_we_q;
+  reg [ROW_W-1:0] bank_addr_q[0:DEC_SLOTS-1];
+  reg [BANK_W-1:0] s5_entry_q;
 
-  for (z = 0; z < ZMAX; z = z + 1) begin : g_entry
-    assign wr_data[z*ENTRY_W+:ENTRY_W] = {s4_tag, s4_msg[z*MSG_W+:MSG_W]};
-  end
-
-  // banks
   wire [BANK_W-1:0] rd_data[0:DEC_SLOTS-1];
 
   for (b = 0; b < DEC_SLOTS; b = b + 1) begin : g_bank
-    assign bank_read[b]  = p2_read && (p2_slot == b);
-    assign bank_write[b] = s4_write && (s4_slot == b);
+    wire read = p3_read && (p3_slot == b);
+    wire write = s4_write && (s4_slot == b);
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_ce_q[b] <= 1'b0;
+        bank_we_q[b] <= 1'b0;
+      end else begin
+        bank_ce_q[b] <= read || write;
+        bank_we_q[b] <= write;
+      end
+    end
+
+    always @(posedge clk) begin
+      bank_addr_q[b] <= write ? s4_row : p3_row;
+    end
+
+    assign bank_read[b]  = bank_ce_q[b] && !bank_we_q[b];
+    assign bank_write[b] = bank_we_q[b];
 
     nh_ram_sp #(
         .DEPTH(MB_MAX),
         .WIDTH(BANK_W)
     ) u_bank (
         .clk  (clk),
-        .ce   (bank_read[b] || bank_write[b]),
-        .we   (bank_write[b]),
-        .addr (bank_write[b] ? s4_row : p2_row),
-        .wdata(wr_data),
+        .ce   (bank_ce_q[b]),
+        .we   (bank_we_q[b]),
+        .addr (bank_addr_q[b]),
+        .wdata(s5_entry_q),
         .rdata(rd_data[b])
     );
   end
 
-  // holding register, zero in a codeword's first iteration
-  wire [BANK_W-1:0] rd_slot = rd_data[p1_slot];
-  wire [BANK_W-1:0] hold_next;
-
-  for (z = 0; z < ZMAX; z = z + 1) begin : g_hold
-    assign hold_next[z*ENTRY_W+:ENTRY_W] = p1_zero ? {ENTRY_W{1'b0}} : rd_slot[z*ENTRY_W+:ENTRY_W];
+  // write data
+  always @(posedge clk) begin
+    s5_entry_q <= {s4_tag, s4_msg};
   end
 
+  // holding register, zero in a codeword's first iteration
+  wire [BANK_W-1:0] rd_slot = rd_data[p1_slot];
+
   always @(posedge clk) begin
-    s1_msg <= hold_next;
+    s1_msg <= p1_zero ? {MSGS_W{1'b0}} : rd_slot[MSGS_W-1:0];
+    s1_msg_tag <= p1_zero ? {TAG_W{1'b0}} : rd_slot[MSGS_W+:TAG_W];
   end
 
 endmodule

@@ -311,10 +311,13 @@ module nh_ig_asm #(
   wire [WQ_COUNT_W-1:0] head_ext = {1'b0, wq_head_q};
   wire [WQ_PTR_W-1:0] tail_last = wq_index(tail_ext + WQ_FULL - 1'b1);
 
+  // A complete head word is written even in the cycle its burst is aborted.
+  // The slot is freed in that cycle and the word is never read, and the abort
+  // vector stays off the enables of the slot memories.
   wire [TAG_W-1:0] head_tag = wq_tag_q[wq_head_q];
   wire head_dead = gs_tag_aborted[head_tag];
   wire head_busy = wq_count_q != {WQ_COUNT_W{1'b0}};
-  wire head_write = head_busy && wq_valid_q[wq_head_q] && wq_complete_q[wq_head_q] && !head_dead;
+  wire head_write = head_busy && wq_valid_q[wq_head_q] && wq_complete_q[wq_head_q];
   wire head_pop = head_busy && (!wq_valid_q[wq_head_q] || wq_complete_q[wq_head_q] || head_dead);
 
   // A codeword whose words do not fit is dropped with its burst, which is

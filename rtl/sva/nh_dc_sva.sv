@@ -26,9 +26,15 @@ module nh_dc_sva #(
     dc_ro_done_desc,
     bank_read,
     bank_write,
+    p3_read,
+    p3_slot,
+    p3_row,
+    p2_read,
+    p2_slot,
+    p2_row,
     s1_check,
     s1_tag,
-    s1_msg,
+    s1_msg_tag,
     p1_valid,
     p1_slot,
     p1_en,
@@ -46,7 +52,6 @@ module nh_dc_sva #(
 
   `include "nh_defs.vh"
 
-  localparam ENTRY_W = MSG_W + TAG_W;
   localparam DESCS = 1 << DESC_W;
 
   input wire clk;
@@ -73,9 +78,15 @@ module nh_dc_sva #(
   input wire [DESC_W-1:0] dc_ro_done_desc;
   input wire [DEC_SLOTS-1:0] bank_read;
   input wire [DEC_SLOTS-1:0] bank_write;
+  input wire p3_read;
+  input wire [DSLOT_W-1:0] p3_slot;
+  input wire [ROW_W-1:0] p3_row;
+  input wire p2_read;
+  input wire [DSLOT_W-1:0] p2_slot;
+  input wire [ROW_W-1:0] p2_row;
   input wire s1_check;
   input wire [TAG_W-1:0] s1_tag;
-  input wire [ZMAX*ENTRY_W-1:0] s1_msg;
+  input wire [TAG_W-1:0] s1_msg_tag;
   input wire p1_valid;
   input wire [DSLOT_W-1:0] p1_slot;
   input wire [NB_MAX-1:0] p1_en;
@@ -99,16 +110,19 @@ module nh_dc_sva #(
   message_bank_one_access :
   assert property ((bank_read & bank_write) == {DEC_SLOTS{1'b0}});
 
+  // the message read set up in p3 is the row that p2 reads
+  message_read_ahead :
+  assert property (p2_read |-> $past(
+      p3_read
+  ) && $past(
+      p3_slot
+  ) == p2_slot && $past(
+      p3_row
+  ) == p2_row);
+
   // old messages after the first iteration belong to the slot's burst
-  wire [ZMAX-1:0] tag_differs;
-  wire unused_fields = ^s1_msg;
-
-  for (genvar z = 0; z < ZMAX; z = z + 1) begin : g_tag
-    assign tag_differs[z] = (s1_msg[z*ENTRY_W+MSG_W+:TAG_W] != s1_tag);
-  end
-
   message_tag_matches :
-  assert property (s1_check |-> tag_differs == {ZMAX{1'b0}});
+  assert property (s1_check |-> s1_msg_tag == s1_tag);
 
   // rows from pre-stage p1 to stage 4, with the columns they enable and
   // whether one of those had not been loaded when the row issued
@@ -297,9 +311,15 @@ bind nh_dc nh_dc_sva #(
     .dc_ro_done_desc    (dc_ro_done_desc),
     .bank_read          (bank_read),
     .bank_write         (bank_write),
+    .p3_read            (dc_ct_rd_valid),
+    .p3_slot            (p3_slot),
+    .p3_row             (dc_ct_rd_row),
+    .p2_read            (p2_read),
+    .p2_slot            (p2_slot),
+    .p2_row             (p2_row),
     .s1_check           (s1_check),
     .s1_tag             (s1_tag),
-    .s1_msg             (s1_msg),
+    .s1_msg_tag         (s1_msg_tag),
     .p1_valid           (p1_valid),
     .p1_slot            (p1_slot),
     .p1_en              (p1_en),
