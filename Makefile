@@ -133,10 +133,17 @@ syn-unit-%: syn-flow-home
 	test -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt -a \
 	  -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis_BC.rpt
 
-syn-model-%: syn-unit-%
+# A stale model is written in the same run as the report, which saves a
+# timing update per corner.
+syn-model-%: syn-flow-home
+	$(call SYN_FLOW,$(syn_design),$(syn_zmax)) synth
 	$(call syn_stale,$(subst _WC.lib,_BC.lib,$(call SYN_MODEL,$(syn_design),$(syn_zmax))),$(syn_design),$(syn_zmax)) \
-	  $(call SYN_STA,$(syn_design),$(syn_zmax),model)
-	test -f $(call SYN_MODEL,$(syn_design),$(syn_zmax)) -a \
+	  $(call SYN_STA,$(syn_design),$(syn_zmax),report model)
+	$(call syn_stale,$(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis_BC.rpt,$(syn_design),$(syn_zmax)) \
+	  $(call SYN_STA,$(syn_design),$(syn_zmax),report)
+	test -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt -a \
+	  -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis_BC.rpt -a \
+	  -f $(call SYN_MODEL,$(syn_design),$(syn_zmax)) -a \
 	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,$(syn_design),$(syn_zmax)))
 
 syn-nh_dc-%: $(foreach part,$(SYN_DC_PARTS),syn-model-$(part)-%)
