@@ -84,15 +84,16 @@ mutants: $(VENV_STAMP)
 
 # synthesis
 # make synth maps every distinct module of the full-size design once: the
-# units and the decoder's sub-units on their own, then the decoder and the top
-# with those as black boxes, timed in OpenSTA through models written from the
-# unit netlists. synth-units maps the units and sub-units at ZMAX=64. Two flow
+# units, the decoder's sub-units and the ingest assembly engine on their own,
+# then the decoder, ingest and the top with those as black boxes, timed in
+# OpenSTA through models written from the unit netlists. synth-units maps the units and sub-units at ZMAX=64. Two flow
 # jobs run at a time to bound memory, the largest first.
 SYN_ZMAX := 256
 SYN_UNIT_ZMAX := 64
 SYN_JOBS ?= 2
 SYN_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
-SYN_UNITS := nh_ig nh_co nh_gs nh_ro nh_rg nh_ct nh_sc
+SYN_IG_PARTS := nh_ig_asm
+SYN_UNITS := nh_co nh_gs nh_ro nh_rg nh_ct nh_sc
 SYN_WORK := $(abspath $(BUILD)/syn)
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(1) ZMAX=$(2)
@@ -152,7 +153,13 @@ syn-nh_dc-%: $(foreach part,$(SYN_DC_PARTS),syn-model-$(part)-%)
 	test -f $(call SYN_REPORTS,nh_dc,$*)/1_Post_synthesis.rpt -a -f $(call SYN_MODEL,nh_dc,$*) -a \
 	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,nh_dc,$*))
 
-syn-nh_top-%: $(foreach unit,$(SYN_UNITS),syn-model-$(unit)-%) syn-nh_dc-%
+syn-nh_ig-%: $(foreach part,$(SYN_IG_PARTS),syn-model-$(part)-%)
+	$(call SYN_FLOW,nh_ig,$*) $(call syn_netlist,nh_ig,$*)
+	$(call SYN_STA,nh_ig,$*,report model)
+	test -f $(call SYN_REPORTS,nh_ig,$*)/1_Post_synthesis.rpt -a -f $(call SYN_MODEL,nh_ig,$*) -a \
+	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,nh_ig,$*))
+
+syn-nh_top-%: $(foreach unit,$(SYN_UNITS),syn-model-$(unit)-%) syn-nh_ig-% syn-nh_dc-%
 	$(call SYN_FLOW,nh_top,$*) $(call syn_netlist,nh_top,$*)
 	$(call SYN_STA,nh_top,$*,report)
 	test -f $(call SYN_REPORTS,nh_top,$*)/1_Post_synthesis.rpt
@@ -160,14 +167,14 @@ syn-nh_top-%: $(foreach unit,$(SYN_UNITS),syn-model-$(unit)-%) syn-nh_dc-%
 # Every design is attempted before the report, which fails on any missing one
 synth:
 	$(MAKE) -k -j$(SYN_JOBS) syn-nh_top-$(SYN_ZMAX); status=$$?; \
-	$(PYTHON) syn/nh_report.py --top nh_top \
-	  $(call SYN_REPORTS,nh_top nh_dc $(SYN_DC_PARTS) $(SYN_UNITS),$(SYN_ZMAX)) && exit $$status
+	$(PYTHON) syn/nh_report.py --top nh_top $(call SYN_REPORTS,nh_top nh_dc $(SYN_DC_PARTS) \
+	  nh_ig $(SYN_IG_PARTS) $(SYN_UNITS),$(SYN_ZMAX)) && exit $$status
 
 synth-units:
-	$(MAKE) -k -j$(SYN_JOBS) $(foreach unit,$(SYN_DC_PARTS) $(SYN_UNITS),syn-unit-$(unit)-$(SYN_UNIT_ZMAX)); \
-	status=$$?; \
-	$(PYTHON) syn/nh_report.py $(call SYN_REPORTS,$(SYN_DC_PARTS) $(SYN_UNITS),$(SYN_UNIT_ZMAX)) && \
-	  exit $$status
+	$(MAKE) -k -j$(SYN_JOBS) $(foreach unit,$(SYN_DC_PARTS) $(SYN_UNITS),syn-unit-$(unit)-$(SYN_UNIT_ZMAX)) \
+	  syn-nh_ig-$(SYN_UNIT_ZMAX); status=$$?; \
+	$(PYTHON) syn/nh_report.py $(call SYN_REPORTS,$(SYN_DC_PARTS) $(SYN_UNITS) \
+	  nh_ig $(SYN_IG_PARTS),$(SYN_UNIT_ZMAX)) && exit $$status
 
 # Python environment
 venv: $(VENV_STAMP)

@@ -25,12 +25,13 @@ NH_COMMON := $(filter $(NH_RTL)/common/%,$(abspath $(addprefix $(NH_RTL)/,$(NH_C
 
 ifeq ($(DESIGN_NAME),nh_top)
   NH_SOURCES := $(call nh_list,$(NH_RTL)/nh_top.f)
-else ifeq ($(NH_UNIT),dc)
+else ifneq ($(filter dc ig,$(NH_UNIT)),)
   # The column slices take their rotator from the code table unit. A decoder
-  # part reads only the files of the modules under it, found from the instance
-  # lines, so an edit elsewhere in the decoder leaves its netlist current.
-  NH_DC_FILES := $(NH_COMMON) $(call nh_list,$(NH_RTL)/nh_dc.f) $(call nh_list,$(NH_RTL)/nh_ct.f)
-  nh_file = $(filter %/$(1).v,$(NH_DC_FILES))
+  # or ingest part reads only the files of the modules under it, found from the
+  # instance lines, so an edit elsewhere in the unit leaves its netlist current.
+  NH_PART_FILES := $(NH_COMMON) $(call nh_list,$(NH_RTL)/nh_$(NH_UNIT).f) \
+      $(if $(filter dc,$(NH_UNIT)),$(call nh_list,$(NH_RTL)/nh_ct.f))
+  nh_file = $(filter %/$(1).v,$(NH_PART_FILES))
   nh_under = $(sort $(1) $(foreach child,$(shell sed -n 's/^ *\(nh_[a-z0-9_]*\) .*/\1/p' \
       $(call nh_file,$(1))),$(call nh_under,$(child))))
   NH_SOURCES := $(foreach module,$(call nh_under,$(DESIGN_NAME)),$(call nh_file,$(module)))
@@ -54,16 +55,19 @@ export VERILOG_TOP_PARAMS = ZMAX $(ZMAX)
 export SDC_FILE = $(NH_ROOT)/syn/nh_top.sdc
 
 # black boxes
-# The decoder takes its sub-units, and the top its units, as black boxes timed
-# through models written from their own netlists at the same ZMAX. Only timing
-# reads the models. Synthesis keeps the black boxes from the front end,
-# because slang hands each one the parameters of its RTL and a Liberty cell
-# has none.
+# The decoder takes its sub-units, ingest its four assembly engines, and the
+# top its units, as black boxes timed through models written from their own
+# netlists at the same ZMAX. Only timing reads the models. Synthesis keeps the
+# black boxes from the front end, because slang hands each one the parameters
+# of its RTL and a Liberty cell has none.
 NH_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_msg nh_dc_ctl nh_dc_load nh_dc_unload
+NH_IG_PARTS := nh_ig_asm
 NH_TOP_UNITS := nh_gs nh_co nh_ig nh_dc nh_ct nh_sc nh_ro nh_rg
 
 ifeq ($(DESIGN_NAME),nh_dc)
   NH_BLACKBOXES := $(NH_DC_PARTS)
+else ifeq ($(DESIGN_NAME),nh_ig)
+  NH_BLACKBOXES := $(NH_IG_PARTS)
 else ifeq ($(DESIGN_NAME),nh_top)
   NH_BLACKBOXES := $(NH_TOP_UNITS)
 endif
@@ -84,8 +88,8 @@ export SYNTH_ARGS = -noabc
 # outside macros is raised to fit them.
 export SYNTH_MEMORY_MAX_BITS = 16384
 
-# The decoder and top are flattened around their black boxes, because the
-# flow sizes kept modules and a black box has no size.
+# The decoder, ingest and top are flattened around their black boxes, because
+# the flow sizes kept modules and a black box has no size.
 ifeq ($(NH_BLACKBOXES),)
   export SYNTH_HIERARCHICAL = 1
 else
