@@ -81,10 +81,14 @@ def section(sections, key, path):
 
 
 def worst_path(path):
-    body = section(timing_sections(read(path)), "report_checks -path_delay max", path)
+    sections = timing_sections(read(path))
+    body = section(sections, "report_checks -path_delay max", path)
     start = re.search(r"^Startpoint: (\S+)", body, flags=re.M)
     end = re.search(r"^Endpoint: (\S+)", body, flags=re.M)
+    # A path timed at one corner does not name it, the report's corner section does
     corner = re.search(r"^(?:Corner|Scene): (\S+)", body, flags=re.M)
+    if not corner and "Post synthesis corner" in sections:
+        corner = re.search(r"^Corner: (\S+)", sections["Post synthesis corner"], flags=re.M)
     slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", body, flags=re.M)
     if not (start and end and corner and slack):
         raise ReportError(f"{path}: setup path not parsed")

@@ -53,6 +53,9 @@ if { "report" in $::env(NH_STA_STEP) } {
   file delete $final
   set report $final.tmp
   close [open $report w]
+  set out [open $report a]
+  puts $out "\n[string repeat = 74]\nPost synthesis corner\n[string repeat - 74]\nCorner: $corner"
+  close $out
   report_section $report "Post synthesis report_tns" "report_tns"
   report_section $report "Post synthesis report_wns" "report_wns"
   report_section $report "Post synthesis report_worst_slack" "report_worst_slack"
