@@ -99,11 +99,10 @@ SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.m
   WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(1) ZMAX=$(2)
 SYN_STA_LIMIT ?= 2h
 SYN_CORNERS := WC BC
-syn_empty :=
-syn_space := $(syn_empty) $(syn_empty)
+# Steps are joined by +, because the flow splits a variable with a space.
 SYN_STA = $(foreach corner,$(SYN_CORNERS),$(call SYN_FLOW,$(1),$(2)) run \
   RUN_SCRIPT=$(abspath syn/nh_sta.tcl) OPENROAD_EXE="timeout $(SYN_STA_LIMIT) $$(command -v sta)" \
-  RUN_LOG_NAME_STEM=1_3_sta_$(subst $(syn_space),_,$(3))_$(corner) NH_STA_STEP="$(3)" \
+  RUN_LOG_NAME_STEM=1_3_sta_$(subst +,_,$(3))_$(corner) NH_STA_STEP=$(3) \
   NH_STA_CORNER=$(corner) &&) true
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(1)_z$(2)/base
 SYN_REPORTS = $(foreach design,$(1),$(SYN_WORK)/reports/asap7/$(design)_z$(2)/base)
@@ -139,7 +138,7 @@ syn-unit-%: syn-flow-home
 syn-model-%: syn-flow-home
 	$(call SYN_FLOW,$(syn_design),$(syn_zmax)) synth
 	$(call syn_stale,$(subst _WC.lib,_BC.lib,$(call SYN_MODEL,$(syn_design),$(syn_zmax))),$(syn_design),$(syn_zmax)) \
-	  $(call SYN_STA,$(syn_design),$(syn_zmax),report model)
+	  $(call SYN_STA,$(syn_design),$(syn_zmax),report+model)
 	$(call syn_stale,$(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis_BC.rpt,$(syn_design),$(syn_zmax)) \
 	  $(call SYN_STA,$(syn_design),$(syn_zmax),report)
 	test -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt -a \
@@ -149,13 +148,13 @@ syn-model-%: syn-flow-home
 
 syn-nh_dc-%: $(foreach part,$(SYN_DC_PARTS),syn-model-$(part)-%)
 	$(call SYN_FLOW,nh_dc,$*) $(call syn_netlist,nh_dc,$*)
-	$(call SYN_STA,nh_dc,$*,report model)
+	$(call SYN_STA,nh_dc,$*,report+model)
 	test -f $(call SYN_REPORTS,nh_dc,$*)/1_Post_synthesis.rpt -a -f $(call SYN_MODEL,nh_dc,$*) -a \
 	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,nh_dc,$*))
 
 syn-nh_ig-%: $(foreach part,$(SYN_IG_PARTS),syn-model-$(part)-%)
 	$(call SYN_FLOW,nh_ig,$*) $(call syn_netlist,nh_ig,$*)
-	$(call SYN_STA,nh_ig,$*,report model)
+	$(call SYN_STA,nh_ig,$*,report+model)
 	test -f $(call SYN_REPORTS,nh_ig,$*)/1_Post_synthesis.rpt -a -f $(call SYN_MODEL,nh_ig,$*) -a \
 	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,nh_ig,$*))
 

@@ -1,7 +1,7 @@
 # Timing of a synthesized netlist in OpenSTA, run through the flow's run target
 # with its environment, once per corner (NH_STA_CORNER). NH_STA_STEP lists the
-# steps: report writes the timing report, model writes the design's timing
-# model for the level above.
+# steps joined by +: report writes the timing report, model writes the design's
+# timing model for the level above.
 
 # Each corner is timed in its own run. With both corners defined in one run,
 # OpenSTA stalls on nh_dc_unload, which has about 18,000 XOR cells: report_tns
@@ -9,6 +9,7 @@
 # corner alone. OpenSTA warns that the XOR arcs of the fast library do not
 # match those of the slow one, which is the likely cause.
 set corner $::env(NH_STA_CORNER)
+set steps [split $::env(NH_STA_STEP) +]
 if { $corner ni $::env(CORNERS) } {
   error "NH_STA_CORNER $corner is not one of the flow's corners $::env(CORNERS)"
 }
@@ -44,7 +45,7 @@ proc report_section { file title command } {
 # complete, so a run that is killed leaves none behind.
 # The report of the setup corner keeps the flow's name, the others are named
 # by corner.
-if { "report" in $::env(NH_STA_STEP) } {
+if { "report" in $steps } {
   if { $corner eq $::env(CORNER) } {
     set final $::env(REPORTS_DIR)/1_Post_synthesis.rpt
   } else {
@@ -72,7 +73,7 @@ if { "report" in $::env(NH_STA_STEP) } {
 
 # The models leave out the port delays of the SDC, so a path that crosses a
 # black box is timed from flop to flop through the level above.
-if { "model" in $::env(NH_STA_STEP) } {
+if { "model" in $steps } {
   file mkdir $::env(NH_MODEL_DIR)
   set_clock_latency -source 0 [all_clocks]
   set model $::env(NH_MODEL_DIR)/$::env(DESIGN_NICKNAME)_$corner.lib
