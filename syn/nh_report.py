@@ -8,6 +8,7 @@ from pathlib import Path
 
 STAT = "synth_stat.txt"
 TIMING = "1_Post_synthesis.rpt"
+SETUP_CORNER = "WC"
 
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
 MACRO = re.compile(r"^fake")
@@ -85,15 +86,18 @@ def worst_path(path):
     body = section(sections, "report_checks -path_delay max", path)
     start = re.search(r"^Startpoint: (\S+)", body, flags=re.M)
     end = re.search(r"^Endpoint: (\S+)", body, flags=re.M)
-    # A path timed at one corner does not name it, the report's corner section does
+    # A path timed at one corner does not name it. The report's corner section
+    # does, and without one the report is that of syn/nh_sta.tcl, which gives
+    # this name to the report of the setup corner alone.
     corner = re.search(r"^(?:Corner|Scene): (\S+)", body, flags=re.M)
     if not corner and "Post synthesis corner" in sections:
         corner = re.search(r"^Corner: (\S+)", sections["Post synthesis corner"], flags=re.M)
+    corner = corner.group(1) if corner else SETUP_CORNER
     slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", body, flags=re.M)
-    if not (start and end and corner and slack):
+    if not (start and end and slack):
         raise ReportError(f"{path}: setup path not parsed")
-    if corner.group(1) != "WC":
-        raise ReportError(f"{path}: worst setup path at corner {corner.group(1)}, not WC")
+    if corner != SETUP_CORNER:
+        raise ReportError(f"{path}: worst setup path at corner {corner}, not {SETUP_CORNER}")
     return {"start": start.group(1), "end": end.group(1), "slack": float(slack.group(1))}
 
 
