@@ -100,10 +100,10 @@ SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.m
 SYN_STA_LIMIT ?= 2h
 SYN_CORNERS := WC BC
 # Steps are joined by +, because the flow splits a variable with a space.
-SYN_STA = $(foreach corner,$(SYN_CORNERS),$(call SYN_FLOW,$(1),$(2)) run \
+SYN_STA = { $(foreach corner,$(SYN_CORNERS),$(call SYN_FLOW,$(1),$(2)) run \
   RUN_SCRIPT=$(abspath syn/nh_sta.tcl) OPENROAD_EXE="timeout $(SYN_STA_LIMIT) $$(command -v sta)" \
   RUN_LOG_NAME_STEM=1_3_sta_$(subst +,_,$(3))_$(corner) NH_STA_STEP=$(3) \
-  NH_STA_CORNER=$(corner) &&) true
+  NH_STA_CORNER=$(corner) &&) true; }
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(1)_z$(2)/base
 SYN_REPORTS = $(foreach design,$(1),$(SYN_WORK)/reports/asap7/$(design)_z$(2)/base)
 SYN_MODEL = $(SYN_WORK)/models/$(1)_z$(2)_WC.lib
