@@ -342,8 +342,8 @@ per bank, the read's from the code table request in pre-stage p3, so that
 flops rather than gates drive the pins of the bank's macros. In any cycle the
 message write belongs to slot ``t mod 4`` (the row issued four cycles earlier)
 and the read to slot ``(t + 2) mod 4``, so the single port of each bank sees
-at most one access. A row's message is next read one iteration after its
-write, at least 14 cycles later. During a codeword's first iteration the old
+at most one access. A row's message is next read in the slot's next
+iteration, at least 10 cycles after its write (``M_b = 4``). During a codeword's first iteration the old
 message reads as zero under a per-slot flag set at load, because the bank
 still holds the previous codeword's messages. The read is issued all the same,
 which is harmless because the bank has no other access in that cycle.
