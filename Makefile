@@ -115,27 +115,37 @@ equiv:
 
 # synthesis
 # make synth maps every distinct module of the full-size design once: the
-# units and the decoder's sub-units on their own, then the decoder and the top
-# with those as black boxes, timed in OpenSTA through models written from the
-# unit netlists. synth-units maps the units and sub-units at ZMAX=64. Two flow
+# units, the decoder's sub-units and the ingest assembly engine on their own,
+# then the decoder, ingest and the top with those as black boxes, timed in
+# OpenSTA through models written from the unit netlists. synth-units maps the units and sub-units at ZMAX=64. Two flow
 # jobs run at a time to bound memory, the largest first.
 SYN_ZMAX := 256
 SYN_UNIT_ZMAX := 64
 SYN_JOBS ?= 2
 SYN_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
-SYN_UNITS := nh_ig nh_co nh_gs nh_ro nh_rg nh_ct nh_sc
+SYN_IG_PARTS := nh_ig_asm
+SYN_UNITS := nh_co nh_gs nh_ro nh_rg nh_ct nh_sc
 SYN_WORK := $(abspath $(BUILD)/syn)
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(1) ZMAX=$(2)
-SYN_STA = $(call SYN_FLOW,$(1),$(2)) run RUN_SCRIPT=$(abspath syn/nh_sta.tcl) \
-  OPENROAD_EXE=$$(command -v sta) RUN_LOG_NAME_STEM=1_3_sta NH_STA_STEP="$(3)"
+SYN_STA_LIMIT ?= 2h
+SYN_CORNERS := WC BC
+# Steps are joined by +, because the flow splits a variable with a space.
+SYN_STA = { $(foreach corner,$(SYN_CORNERS),$(call SYN_FLOW,$(1),$(2)) run \
+  RUN_SCRIPT=$(abspath syn/nh_sta.tcl) OPENROAD_EXE="timeout $(SYN_STA_LIMIT) $$(command -v sta)" \
+  RUN_LOG_NAME_STEM=1_3_sta_$(subst +,_,$(3))_$(corner) NH_STA_STEP=$(3) \
+  NH_STA_CORNER=$(corner) &&) true; }
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(1)_z$(2)/base
 SYN_REPORTS = $(foreach design,$(1),$(SYN_WORK)/reports/asap7/$(design)_z$(2)/base)
 SYN_MODEL = $(SYN_WORK)/models/$(1)_z$(2)_WC.lib
 
 # one target per design and ZMAX, such as syn-unit-nh_dc_col-256. A unit's
-# report and model are redone only where they are older than its netlist, and
-# the decoder and top are always timed again over the current models.
+# report and model are redone only where they are older than its netlist (the
+# last corner's are checked, because the corners run in order), and
+# the decoder and top are always timed again over the current models. Every
+# report comes from OpenSTA through syn/nh_sta.tcl, one run per corner of
+# syn/config.mk. A timing run that passes SYN_STA_LIMIT is killed and leaves no
+# report, so a stall fails its target.
 syn_design = $(word 1,$(subst -, ,$*))
 syn_zmax = $(word 2,$(subst -, ,$*))
 syn_netlist = $(call SYN_RESULTS,$(1),$(2))/1_2_yosys.v
@@ -149,32 +159,52 @@ syn-flow-home:
 
 syn-unit-%: syn-flow-home
 	$(call SYN_FLOW,$(syn_design),$(syn_zmax)) synth
-	$(call syn_stale,$(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt,$(syn_design),$(syn_zmax)) \
-	  $(call SYN_FLOW,$(syn_design),$(syn_zmax)) synth-report
+	$(call syn_stale,$(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis_BC.rpt,$(syn_design),$(syn_zmax)) \
+	  $(call SYN_STA,$(syn_design),$(syn_zmax),report)
+	test -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt -a \
+	  -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis_BC.rpt
 
-syn-model-%: syn-unit-%
-	$(call syn_stale,$(call SYN_MODEL,$(syn_design),$(syn_zmax)),$(syn_design),$(syn_zmax)) \
-	  $(call SYN_STA,$(syn_design),$(syn_zmax),model)
+# A stale model is written in the same run as the report, which saves a
+# timing update per corner.
+syn-model-%: syn-flow-home
+	$(call SYN_FLOW,$(syn_design),$(syn_zmax)) synth
+	$(call syn_stale,$(subst _WC.lib,_BC.lib,$(call SYN_MODEL,$(syn_design),$(syn_zmax))),$(syn_design),$(syn_zmax)) \
+	  $(call SYN_STA,$(syn_design),$(syn_zmax),report+model)
+	$(call syn_stale,$(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis_BC.rpt,$(syn_design),$(syn_zmax)) \
+	  $(call SYN_STA,$(syn_design),$(syn_zmax),report)
+	test -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis.rpt -a \
+	  -f $(call SYN_REPORTS,$(syn_design),$(syn_zmax))/1_Post_synthesis_BC.rpt -a \
+	  -f $(call SYN_MODEL,$(syn_design),$(syn_zmax)) -a \
+	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,$(syn_design),$(syn_zmax)))
 
 syn-nh_dc-%: $(foreach part,$(SYN_DC_PARTS),syn-model-$(part)-%)
 	$(call SYN_FLOW,nh_dc,$*) $(call syn_netlist,nh_dc,$*)
-	$(call SYN_STA,nh_dc,$*,report model)
+	$(call SYN_STA,nh_dc,$*,report+model)
+	test -f $(call SYN_REPORTS,nh_dc,$*)/1_Post_synthesis.rpt -a -f $(call SYN_MODEL,nh_dc,$*) -a \
+	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,nh_dc,$*))
 
-syn-nh_top-%: $(foreach unit,$(SYN_UNITS),syn-model-$(unit)-%) syn-nh_dc-%
+syn-nh_ig-%: $(foreach part,$(SYN_IG_PARTS),syn-model-$(part)-%)
+	$(call SYN_FLOW,nh_ig,$*) $(call syn_netlist,nh_ig,$*)
+	$(call SYN_STA,nh_ig,$*,report+model)
+	test -f $(call SYN_REPORTS,nh_ig,$*)/1_Post_synthesis.rpt -a -f $(call SYN_MODEL,nh_ig,$*) -a \
+	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,nh_ig,$*))
+
+syn-nh_top-%: $(foreach unit,$(SYN_UNITS),syn-model-$(unit)-%) syn-nh_ig-% syn-nh_dc-%
 	$(call SYN_FLOW,nh_top,$*) $(call syn_netlist,nh_top,$*)
 	$(call SYN_STA,nh_top,$*,report)
+	test -f $(call SYN_REPORTS,nh_top,$*)/1_Post_synthesis.rpt
 
 # Every design is attempted before the report, which fails on any missing one
 synth:
 	$(MAKE) -k -j$(SYN_JOBS) syn-nh_top-$(SYN_ZMAX); status=$$?; \
-	$(PYTHON) syn/nh_report.py --top nh_top \
-	  $(call SYN_REPORTS,nh_top nh_dc $(SYN_DC_PARTS) $(SYN_UNITS),$(SYN_ZMAX)) && exit $$status
+	$(PYTHON) syn/nh_report.py --top nh_top $(call SYN_REPORTS,nh_top nh_dc $(SYN_DC_PARTS) \
+	  nh_ig $(SYN_IG_PARTS) $(SYN_UNITS),$(SYN_ZMAX)) && exit $$status
 
 synth-units:
-	$(MAKE) -k -j$(SYN_JOBS) $(foreach unit,$(SYN_DC_PARTS) $(SYN_UNITS),syn-unit-$(unit)-$(SYN_UNIT_ZMAX)); \
-	status=$$?; \
-	$(PYTHON) syn/nh_report.py $(call SYN_REPORTS,$(SYN_DC_PARTS) $(SYN_UNITS),$(SYN_UNIT_ZMAX)) && \
-	  exit $$status
+	$(MAKE) -k -j$(SYN_JOBS) $(foreach unit,$(SYN_DC_PARTS) $(SYN_UNITS),syn-unit-$(unit)-$(SYN_UNIT_ZMAX)) \
+	  syn-nh_ig-$(SYN_UNIT_ZMAX); status=$$?; \
+	$(PYTHON) syn/nh_report.py $(call SYN_REPORTS,$(SYN_DC_PARTS) $(SYN_UNITS) \
+	  nh_ig $(SYN_IG_PARTS),$(SYN_UNIT_ZMAX)) && exit $$status
 
 # Python environment
 venv: $(VENV_STAMP)
