@@ -111,21 +111,28 @@ def shuf(items, count):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default=",".join(unit for unit, _, _ in UNITS))
+    parser.add_argument("--add", default="",
+                        help="later draw for units already in the table, as unit=rows[,unit=rows]")
     args = parser.parse_args()
     wanted = set(args.units.split(","))
+    added = {unit: int(count) for unit, count in (item.split("=") for item in args.add.split(",") if item)}
 
     existing = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             existing = list(csv.DictReader(row for row in handle if not row.startswith("#")))
     drawn_units = {row["unit"] for row in existing}
-    next_id = len(existing) + 1
+    # rows whose line is gone have left the table, so ids continue from the highest
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
+    taken = {(row["file"], row["line"]) for row in existing}
 
     new_rows = []
     for unit, count, test in UNITS:
-        if unit not in wanted or unit in drawn_units:
+        if unit in added:
+            count = added[unit]
+        elif unit not in wanted or unit in drawn_units:
             continue
-        lines = candidates(unit)
+        lines = [row for row in candidates(unit) if (row[0], str(row[1])) not in taken]
         control = [row for row in lines if row[2] == "control"]
         data = [row for row in lines if row[2] == "data"]
         half = (count + 1) // 2 if unit in ("gs", "ig", "ro", "dc") else count // 2
