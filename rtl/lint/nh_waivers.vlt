@@ -17,3 +17,7 @@ lint_off -rule DECLFILENAME -file "*sva/nh_*_sva.sv"
 
 // The synchronizer keeps both stages in one vector, and only the last stage resets the core.
 lint_off -rule SYNCASYNCNET -file "*common/nh_rst_sync.v" -match "*sync_q*"
+
+// The scheduler checker's start flag begins at 0 in simulation and is set by the first reset, so that
+// its $past checks never read the flops' random start-up state. The checker is never synthesized.
+lint_off -rule PROCASSINIT -file "*sva/nh_sc_sva.sv" -match "*reset_seen_q*"
