@@ -186,6 +186,13 @@ def run_tests(tests, root, build_dir, ctx, library):
     return outcome
 
 
+def compiled(build_dir, path):
+    """Whether the Verilator build in the folder read the given source file."""
+    wanted = os.path.realpath(path)
+    return any(wanted in (os.path.realpath(word) for word in listing.read_text().split())
+               for listing in Path(build_dir).glob("*__ver.d"))
+
+
 # report
 def shorten(text, width=80):
     text = " ".join(str(text).split())
@@ -267,6 +274,8 @@ def main():
         plant(row, places[row["id"]][0], folder)
         began = time.time()
         outcome, detail = run_tests([row["test"]], folder, folder / "sim", ctx, library if key[1] else None)[row["test"]]
+        if outcome in ("passed", "failed") and not compiled(folder / "sim", folder / row["file"]):
+            outcome, detail = "not compiled", f"the build did not read {row['file']}"
         verdict = {"failed": "killed", "passed": "survived"}.get(outcome, "not counted")
         print(f"{row['id']}: {verdict} ({time.time() - began:.0f} s)", flush=True)
         return row["id"], (outcome, detail)
