@@ -280,8 +280,9 @@ def main():
         print(f"{row['id']}: {verdict} ({time.time() - began:.0f} s)", flush=True)
         return row["id"], (outcome, detail)
 
+    # the decoder's own builds are the longest, so they start first
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        done = dict(pool.map(mutant, live))
+        done = dict(pool.map(mutant, sorted(live, key=lambda row: row["test"] != "dc_unit")))
 
     print()
     print("Unmutated tests")
