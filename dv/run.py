@@ -2,6 +2,7 @@
 """Build the simulation models with Verilator and run the top-level, unit and model tests."""
 
 import argparse
+import fcntl
 import hashlib
 import os
 import re
@@ -75,6 +76,18 @@ SPARE_MEMORY = 2.0
 # run code goes at -O0, and -O1 compiles the decoder in a fraction of the
 # time of Verilator's default -Os at about the same simulation speed.
 OPT = ("-O1", "-O0", "-O1")
+
+# Decoder sub-units built once per ZMAX as Verilator libraries (--lib-create)
+# and linked into every model that instantiates them, each with the files that
+# make it up. Verilator 5.052 compiles the 64 column slices and the eight
+# check-node groups as separate code per instance, even under no_inline, and
+# it does not use its own hierarchical blocks when the instance parameters
+# equal the module defaults, as they do at ZMAX=64.
+BLOCKS = {
+    "nh_dc_col": ("nh_dc_col.v", "nh_ct_rot.v"),
+    "nh_dc_cng": ("nh_dc_cng.v", "nh_dc_cnode.v"),
+}
+BLOCK_DIR = ROOT / "build" / "blocks"
 
 print_lock = threading.Lock()
 
@@ -191,6 +204,113 @@ def port_config(top, sources, build_dir):
     return config
 
 
+def digest_of(commands, files, incdirs):
+    """Digest of the commands, Verilator's version and every file and header they read."""
+    digest = hashlib.sha256(subprocess.run(["verilator", "--version"], capture_output=True,
+                                           text=True).stdout.encode())
+    digest.update(repr(commands).encode())
+    for path in files:
+        digest.update(Path(path).read_bytes())
+    for folder in incdirs:
+        for header in sorted(Path(folder).glob("*.vh")):
+            digest.update(header.read_bytes())
+    return digest.hexdigest()
+
+
+def run_steps(steps, folder, log_name, mode="w"):
+    """Run the commands in order with their output in the folder's log; returns (error or None, seconds)."""
+    times = []
+    with open(Path(folder) / log_name, mode) as log:
+        for step in steps:
+            start = time.time()
+            log.write("$ " + " ".join(str(word) for word in step) + "\n")
+            log.flush()
+            if subprocess.run(step, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT).returncode:
+                return f"{Path(step[0]).name} failed, see {Path(folder) / log_name}", times
+            times.append(time.time() - start)
+    return None, times
+
+
+class BlockBuild:
+    """One shared block built as a library in a thread of its own.
+
+    The folder is named after the digest of the block's commands and files, so
+    every tree with the same block files, a mutant's copy among them, links
+    the same library. A lock file keeps two builds of one block apart. The
+    wrapper exists once Verilator has run, and the model is verilated while
+    the block's C++ compiles.
+    """
+
+    def __init__(self, name, files, incdirs, params, jobs, opt):
+        self.name = name
+        cmd = ["verilator", "-cc", "--lib-create", name, "--top-module", name, "--assert",
+               "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "--timescale", "1ns/1ps"]
+        cmd += [f"-G{key}={value}" for key, value in params.items()]
+        waivers = RTL / "lint" / "nh_waivers.vlt"
+        if waivers.exists():
+            cmd.append(str(waivers))
+        make = ["make", "-f", f"V{name}.mk", f"OPT_FAST={opt[0]}", f"OPT_SLOW={opt[1]}", f"OPT_GLOBAL={opt[2]}"]
+        # the files count by name and content, wherever the tree is
+        self.digest = digest_of((cmd, make, [Path(path).name for path in files]), files, incdirs)
+        self.folder = BLOCK_DIR / f"{name}_{self.digest[:16]}"
+        self.wrapper = self.folder / f"{name}.sv"
+        self.library = self.folder / f"lib{name}.a"
+        self.cmd = cmd[:1] + ["-Mdir", str(self.folder)] + cmd[1:]
+        self.cmd += [f"+incdir+{include}" for include in incdirs] + [str(path) for path in files]
+        self.make = make[:1] + ["-j", str(jobs), "-C", str(self.folder)] + make[1:]
+        self.wrapped = threading.Event()
+        self.outcome = (None, "")
+        self.thread = threading.Thread(target=self.run, daemon=True)
+        self.thread.start()
+
+    def run(self):
+        try:
+            self.outcome = self.steps()
+        except OSError as exc:
+            self.outcome = (f"block {self.name}: {exc}", "")
+        finally:
+            self.wrapped.set()
+
+    def steps(self):
+        BLOCK_DIR.mkdir(parents=True, exist_ok=True)
+        with open(BLOCK_DIR / f"{self.folder.name}.lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            stamp = self.folder / "build.stamp"
+            if self.library.exists() and stamp.exists() and stamp.read_text() == self.digest:
+                return None, f"{self.name} reused"
+            self.folder.mkdir(parents=True, exist_ok=True)
+            stamp.unlink(missing_ok=True)
+            problem, times = run_steps([self.cmd], self.folder, "build.log")
+            if problem:
+                return f"block {self.name}: {problem}", ""
+            self.wrapped.set()
+            problem, more = run_steps([self.make], self.folder, "build.log", mode="a")
+            if problem:
+                return f"block {self.name}: {problem}", ""
+            stamp.write_text(self.digest)
+        return None, f"{self.name} {times[0] + more[0]:.0f} s"
+
+    def wait(self, wrapper_only=False):
+        """Error or None once the wrapper, or the whole library, is there."""
+        if wrapper_only:
+            self.wrapped.wait()
+        else:
+            self.thread.join()
+        return self.outcome[0]
+
+
+def start_blocks(sources, incdirs, params, jobs, opt):
+    """Starts a build of each shared block that the sources contain; returns (sources, block builds).
+
+    In the sources returned, the wrappers stand in place of the blocks' own files.
+    """
+    by_name = {Path(source).name: Path(source) for source in sources}
+    builds = [BlockBuild(name, [by_name[file] for file in files], incdirs, params, jobs, opt)
+              for name, files in BLOCKS.items() if all(file in by_name for file in files)]
+    replaced = {by_name[f"{block.name}.v"] for block in builds}
+    return [source for source in sources if Path(source) not in replaced] + [block.wrapper for block in builds], builds
+
+
 def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log_name="build.log"):
     """Verilate and compile a model for cocotb; returns (error or None, text for the log).
 
@@ -201,6 +321,7 @@ def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log
 
     libs = cocotb_config.libs_dir
     build_dir = Path(build_dir)
+    sources, blocks = start_blocks(sources, incdirs, params, jobs, opt)
     cmd = ["verilator", "-cc", "--exe", "-Mdir", str(build_dir), "--top-module", top, "--vpi",
            "--prefix", "Vtop", "-o", top,
            "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
@@ -210,43 +331,53 @@ def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log
     if waivers.exists():
         cmd.append(str(waivers))
     cmd += [f"+incdir+{folder}" for folder in incdirs] + [str(arg) for arg in extra]
+    # The wrappers have no parameters, and the blocks are built with the model's own.
+    if blocks:
+        cmd += ["-Wno-PINNOTFOUND"] + [str(block.library) for block in blocks]
     cmd.append(str(port_config(top, sources, build_dir)))
     cmd += [str(cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp")]
     cmd += [str(source) for source in sources]
     make = ["make", "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0",
             f"OPT_FAST={opt[0]}", f"OPT_SLOW={opt[1]}", f"OPT_GLOBAL={opt[2]}"]
 
-    # the job counts do not change the model, so they stay out of the digest
-    digest = hashlib.sha256(subprocess.run(["verilator", "--version"], capture_output=True,
-                                           text=True).stdout.encode())
-    digest.update(repr((cmd, make)).encode())
+    # A library counts by the digest in its folder name. The job counts do not
+    # change the model, so they stay out of the digest.
+    for block in blocks:
+        problem = block.wait(wrapper_only=True)
+        if problem:
+            return problem, ""
+    digest = digest_of((cmd, make), sources + [Path(arg) for arg in extra if Path(str(arg)).is_file()], incdirs)
     # One C++ file per class and function group, so that make -j spreads the
-    # decoder over every core; Verilator would otherwise merge them into as
+    # model over every core; Verilator would otherwise merge them into as
     # many files as it has threads.
     cmd[1:1] = ["-j", str(min(jobs, 4)), "--output-groups", "0"]
     make[1:1] = ["-j", str(jobs)]
-    for source in sources + [Path(arg) for arg in extra if Path(str(arg)).is_file()]:
-        digest.update(Path(source).read_bytes())
-    for folder in incdirs:
-        for header in sorted(Path(folder).glob("*.vh")):
-            digest.update(header.read_bytes())
     stamp = build_dir / "build.stamp"
     model = build_dir / top
-    if model.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
-        return None, "reused"
-    build_dir.mkdir(parents=True, exist_ok=True)
-    stamp.unlink(missing_ok=True)
-    times = []
-    with open(build_dir / log_name, "w") as log:
-        for step in (cmd, make):
-            start = time.time()
-            log.write("$ " + " ".join(step) + "\n")
-            log.flush()
-            if subprocess.run(step, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT).returncode:
-                return f"{Path(step[0]).name} failed, see {build_dir / log_name}", ""
-            times.append(time.time() - start)
-    stamp.write_text(digest.hexdigest())
-    return None, f"verilate {times[0]:.0f} s, C++ {times[1]:.0f} s"
+    reuse = model.exists() and stamp.exists() and stamp.read_text() == digest
+    if not reuse:
+        build_dir.mkdir(parents=True, exist_ok=True)
+        stamp.unlink(missing_ok=True)
+        problem, times = run_steps([cmd], build_dir, log_name)
+        if problem:
+            return problem, ""
+    for block in blocks:
+        problem = block.wait()
+        if problem:
+            return problem, ""
+    notes = ", ".join(block.outcome[1] for block in blocks)
+    notes = f"; blocks {notes}" if notes else ""
+    if reuse:
+        return None, "reused" + notes
+    # A block port of another width means that an instance has parameters of
+    # its own, which the library does not follow.
+    if blocks and "%Warning-WIDTH" in (build_dir / log_name).read_text(errors="replace"):
+        return f"width warning at a shared block, see {build_dir / log_name}", ""
+    problem, more = run_steps([make], build_dir, log_name, mode="a")
+    if problem:
+        return problem, ""
+    stamp.write_text(digest)
+    return None, f"verilate {times[0]:.0f} s, C++ {more[0]:.0f} s" + notes
 
 
 def results(xml_path):
@@ -327,12 +458,12 @@ class Context:
         self.gate = MemoryGate()
         self.slots = threading.BoundedSemaphore(self.jobs)
 
-    def build(self, top, *args, memory=None, **kwargs):
+    def build(self, top, sources, incdirs, build_dir, *args, memory=None, **kwargs):
         need = memory or BUILD_MEMORY.get(top, 3.0)
         self.gate.take(need)
         try:
             start = time.time()
-            problem, note = build(top, *args, jobs=self.build_jobs, **kwargs)
+            problem, note = build(top, sources, incdirs, build_dir, *args, jobs=self.build_jobs, **kwargs)
             return problem, note, time.time() - start
         finally:
             self.gate.give(need)

@@ -187,10 +187,22 @@ def run_tests(tests, root, build_dir, ctx, library):
 
 
 def compiled(build_dir, path):
-    """Whether the Verilator build in the folder read the given source file."""
+    """Whether the Verilator build in the folder, or a shared block that it linked, read the given source file."""
     wanted = os.path.realpath(path)
-    return any(wanted in (os.path.realpath(word) for word in listing.read_text().split())
-               for listing in Path(build_dir).glob("*__ver.d"))
+    blocks = os.path.realpath(run.BLOCK_DIR)
+    folders, seen = [Path(build_dir)], set()
+    while folders:
+        folder = folders.pop()
+        for listing in folder.glob("*__ver.d"):
+            read = {os.path.realpath(word) for word in listing.read_text().split()}
+            if wanted in read:
+                return True
+            # a block's wrapper leads to the folder where the block was built
+            for word in read:
+                if word.startswith(blocks + os.sep) and word.endswith(".sv") and word not in seen:
+                    seen.add(word)
+                    folders.append(Path(word).parent)
+    return False
 
 
 # report
