@@ -3,9 +3,11 @@
 
 import argparse
 import fcntl
+import filecmp
 import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -311,11 +313,43 @@ def start_blocks(sources, incdirs, params, jobs, opt):
     return [source for source in sources if Path(source) not in replaced] + [block.wrapper for block in builds], builds
 
 
-def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log_name="build.log"):
+def carry_objects(earlier, build_dir):
+    """Takes over the objects of an earlier build of the same model where its C++ is unchanged.
+
+    Verilator writes every file anew, so each generated file that equals the
+    earlier build's gets that build's time stamp back, and the earlier
+    objects, dependency lists and precompiled headers are copied in. make
+    then compiles only the files that changed and whatever includes them.
+    Returns the number of generated files that were unchanged.
+    """
+    earlier, build_dir = Path(earlier), Path(build_dir)
+    if not (earlier / "build.stamp").exists():
+        return 0
+
+    def compiled(path):
+        return path.suffix in (".o", ".gch") or (path.suffix == ".d" and not path.name.endswith("__ver.d"))
+
+    unchanged = 0
+    for path in list(build_dir.iterdir()):
+        before = earlier / path.name
+        if compiled(path):
+            path.unlink()
+        elif path.suffix in (".cpp", ".h") and before.is_file() and filecmp.cmp(path, before, shallow=False):
+            os.utime(path, ns=(before.stat().st_atime_ns, before.stat().st_mtime_ns))
+            unchanged += 1
+    for before in earlier.iterdir():
+        if compiled(before):
+            shutil.copy2(before, build_dir / before.name)
+    return unchanged
+
+
+def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log_name="build.log", earlier=None):
     """Verilate and compile a model for cocotb; returns (error or None, text for the log).
 
     An unchanged build is reused: the stamp holds a digest of the commands,
-    Verilator's version and every source and header.
+    Verilator's version and every source and header. The objects of an
+    earlier build of the same model, in another folder, are taken over where
+    the C++ has not changed.
     """
     import cocotb_tools.config as cocotb_config
 
@@ -373,11 +407,14 @@ def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log
     # its own, which the library does not follow.
     if blocks and "%Warning-WIDTH" in (build_dir / log_name).read_text(errors="replace"):
         return f"width warning at a shared block, see {build_dir / log_name}", ""
+    carried = ""
+    if earlier and Path(earlier).resolve() != build_dir.resolve():
+        carried = f" ({carry_objects(earlier, build_dir)} files unchanged)"
     problem, more = run_steps([make], build_dir, log_name, mode="a")
     if problem:
         return problem, ""
     stamp.write_text(digest)
-    return None, f"verilate {times[0]:.0f} s, C++ {more[0]:.0f} s" + notes
+    return None, f"verilate {times[0]:.0f} s, C++ {more[0]:.0f} s{carried}" + notes
 
 
 def results(xml_path):
@@ -457,13 +494,16 @@ class Context:
         self.timeout = timeout
         self.gate = MemoryGate()
         self.slots = threading.BoundedSemaphore(self.jobs)
+        # build folder -> folder of an earlier build of the same model
+        self.earlier = {}
 
     def build(self, top, sources, incdirs, build_dir, *args, memory=None, **kwargs):
         need = memory or BUILD_MEMORY.get(top, 3.0)
         self.gate.take(need)
         try:
             start = time.time()
-            problem, note = build(top, sources, incdirs, build_dir, *args, jobs=self.build_jobs, **kwargs)
+            problem, note = build(top, sources, incdirs, build_dir, *args, jobs=self.build_jobs,
+                                  earlier=self.earlier.get(Path(build_dir).resolve()), **kwargs)
             return problem, note, time.time() - start
         finally:
             self.gate.give(need)

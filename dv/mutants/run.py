@@ -3,11 +3,9 @@
 
 import argparse
 import csv
-import hashlib
 import os
 import re
 import shutil
-import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
@@ -27,10 +25,6 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 UNIT_TESTS = ("co_unit", "dc_unit")
 ZMAX = 64
 PLUSARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
-
-# A top-level mutant outside the decoder links the unmutated decoder from a
-# library built once, because the decoder is most of the model's build time.
-LIBRARY = SCRATCH / "lib_nh_dc"
 
 
 def parse_args():
@@ -91,68 +85,16 @@ def plant(row, number, folder):
 
 
 # models
-def decoder_files(root):
-    """Sources of the decoder library: the decoder, the code table's rotator and the shared files."""
-    sources, includes = run_dc.file_list(root)
-    return [source for source in sources if source != Path(root).resolve() / "rtl" / "ct" / "nh_ct.v"], includes
+def baseline_folder(test):
+    """Build folder of the unmutated model that runs a test, the one that make test uses.
+
+    The mutants of that model start from its objects.
+    """
+    return {"co_unit": ROOT / "build" / "sim_co", "dc_unit": ROOT / "build" / f"sim_dc_zmax{ZMAX}"}.get(
+        test, ROOT / "build" / f"sim_zmax{ZMAX}")
 
 
-def build_library(ctx):
-    """The unmutated decoder as a Verilator library, with its own bound checker inside."""
-    sources, includes = decoder_files(ROOT)
-    cmd = ["verilator", "-cc", "--lib-create", "nh_dc", "--top-module", "nh_dc", "-Mdir", str(LIBRARY),
-           "--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", f"-GZMAX={ZMAX}",
-           str(ROOT / "rtl" / "lint" / "nh_waivers.vlt")]
-    cmd += [f"+incdir+{folder}" for folder in includes] + [str(source) for source in sources]
-    make = ["make", "-C", str(LIBRARY), "-f", "Vnh_dc.mk",
-            f"OPT_FAST={run.OPT[0]}", f"OPT_SLOW={run.OPT[1]}", f"OPT_GLOBAL={run.OPT[2]}"]
-
-    # an unchanged library is reused
-    digest = hashlib.sha256(repr((cmd, make)).encode())
-    for source in sources:
-        digest.update(source.read_bytes())
-    for folder in includes:
-        for header in sorted(folder.glob("*.vh")):
-            digest.update(header.read_bytes())
-    cmd[1:1] = ["-j", str(min(ctx.jobs, 4)), "--output-groups", "0"]
-    make[1:1] = ["-j", str(ctx.jobs)]
-    stamp = LIBRARY / "build.stamp"
-    if (LIBRARY / "libnh_dc.a").exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
-        return None
-    LIBRARY.mkdir(parents=True, exist_ok=True)
-    stamp.unlink(missing_ok=True)
-    with open(LIBRARY / "build.log", "w") as log:
-        for step in (cmd, make):
-            log.write("$ " + " ".join(step) + "\n")
-            log.flush()
-            if subprocess.run(step, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT).returncode:
-                return f"{step[0]} failed, see {(LIBRARY / 'build.log').relative_to(ROOT)}"
-    stamp.write_text(digest.hexdigest())
-    return None
-
-
-def in_library(path):
-    """Whether the decoder library was built from this file (or it is a header)."""
-    sources, _ = decoder_files(ROOT)
-    resolved = (ROOT / path).resolve()
-    return resolved in sources or resolved.suffix == ".vh"
-
-
-def top_model(root, library):
-    """Sources of nh_top from a tree, with the decoder taken from the library when given."""
-    sources, incdirs = run.top_sources(root)
-    extra = ()
-    if library:
-        root = Path(root).resolve()
-        sources = [source for source in sources
-                   if not source.is_relative_to(root / "rtl" / "dc") and source.name != "nh_dc_sva.sv"]
-        sources.append(LIBRARY / "nh_dc.sv")
-        # The library's wrapper has no parameters, and the library is built at the same ZMAX.
-        extra = ("-Wno-PINNOTFOUND", LIBRARY / "libnh_dc.a")
-    return sources, incdirs, extra
-
-
-def run_tests(tests, root, build_dir, ctx, library):
+def run_tests(tests, root, build_dir, ctx):
     """Build the model of the tests from a tree and run them; returns {test: (outcome, detail)}.
 
     The tests are all top-level tests or a single unit test.
@@ -164,11 +106,10 @@ def run_tests(tests, root, build_dir, ctx, library):
     elif all(test.startswith("test_") for test in tests):
         args = SimpleNamespace(zmax=ZMAX, seed=1, onus=32, noisy=4)
         try:
-            model = top_model(root, library)
+            model = (*run.top_sources(root), ())
         except (OSError, ValueError) as exc:
             return {test: ("no result", f"no sources: {exc}") for test in tests}
-        found = run.run_top(tests, args, PLUSARGS, ctx, build_dir=build_dir, model=model,
-                            memory=1.5 if library else None)
+        found = run.run_top(tests, args, PLUSARGS, ctx, build_dir=build_dir, model=model)
     else:
         return {test: ("not run", f"unknown test {test}") for test in tests}
     outcome = {}
@@ -242,31 +183,15 @@ def main():
         if note:
             print(f"{row['id']}: {row['file']} {note if number else 'line gone: ' + note}")
     live = [row for row in rows if places[row["id"]][0]]
-    with_library = {row["id"]: row["test"].startswith("test_") and not in_library(row["file"]) for row in live}
 
-    library = None
-    if any(with_library.values()):
-        problem = build_library(ctx)
-        print(f"decoder library: {'failed, ' + problem if problem else 'built'} ({time.time() - start:.0f} s)",
-              flush=True)
-        library = None if problem else LIBRARY
-
-    # baselines: the top-level tests share one model per decoder flow
+    # baselines: one model per unit test and one for all top-level tests
     groups = {}
     for row in live:
-        linked = with_library[row["id"]]
-        key = ("top", linked) if row["test"].startswith("test_") else (row["test"], False)
-        groups.setdefault(key, set()).add(row["test"])
+        groups.setdefault(baseline_folder(row["test"]), set()).add(row["test"])
 
-    def baseline(key):
-        kind, linked = key
-        tests = sorted(groups[key])
-        if linked and library is None:
-            return {(test, linked): ("no result", "the decoder library did not build") for test in tests}
-        build_dir = {"co_unit": ROOT / "build" / "sim_co", "dc_unit": ROOT / "build" / f"sim_dc_zmax{ZMAX}"}.get(
-            kind, SCRATCH / ("baseline_top_lib" if linked else "baseline_top"))
-        found = run_tests(tests, ROOT, build_dir, ctx, library if linked else None)
-        return {(test, linked): found[test] for test in tests}
+    def baseline(folder):
+        tests = sorted(groups[folder])
+        return run_tests(tests, ROOT, folder, ctx)
 
     base = {}
     ctx.build_jobs = max(1, args.jobs // max(1, len(groups)))
@@ -280,12 +205,13 @@ def main():
 
     def mutant(row):
         folder = SCRATCH / row["id"]
-        key = (row["test"], with_library[row["id"]])
-        if base[key][0] != "passed":
-            return row["id"], ("not counted", f"{row['test']} gives {base[key][0]} unmutated: {base[key][1]}")
+        if base[row["test"]][0] != "passed":
+            return row["id"], ("not counted",
+                               f"{row['test']} gives {base[row['test']][0]} unmutated: {base[row['test']][1]}")
         plant(row, places[row["id"]][0], folder)
         began = time.time()
-        outcome, detail = run_tests([row["test"]], folder, folder / "sim", ctx, library if key[1] else None)[row["test"]]
+        ctx.earlier[(folder / "sim").resolve()] = baseline_folder(row["test"]).resolve()
+        outcome, detail = run_tests([row["test"]], folder, folder / "sim", ctx)[row["test"]]
         if outcome in ("passed", "failed") and not compiled(folder / "sim", folder / row["file"]):
             outcome, detail = "not compiled", f"the build did not read {row['file']}"
         verdict = {"failed": "killed", "passed": "survived"}.get(outcome, "not counted")
@@ -298,9 +224,8 @@ def main():
 
     print()
     print("Unmutated tests")
-    print_table(("test", "decoder", "outcome", "detail"),
-                [(test, "library" if linked else "built", outcome, shorten(detail))
-                 for (test, linked), (outcome, detail) in sorted(base.items())])
+    print_table(("test", "outcome", "detail"),
+                [(test, outcome, shorten(detail)) for test, (outcome, detail) in sorted(base.items())])
     print()
     print("Mutants (deliberate test bugs, each planted in its own copy of the RTL)")
     lines = []
