@@ -296,15 +296,26 @@ class BlockBuild:
     def steps(self):
         BLOCK_DIR.mkdir(parents=True, exist_ok=True)
         with open(BLOCK_DIR / f"{self.folder.name}.lock", "w") as lock:
-            fcntl.flock(lock, fcntl.LOCK_EX)
+            # While another build holds the block, its wrapper is enough to go on with.
+            wrapped = self.folder / "wrapper.stamp"
+            while True:
+                try:
+                    fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                    break
+                except BlockingIOError:
+                    if wrapped.exists() and wrapped.read_text() == self.digest:
+                        self.wrapped.set()
+                    time.sleep(1)
             stamp = self.folder / "build.stamp"
             if self.library.exists() and stamp.exists() and stamp.read_text() == self.digest:
                 return None, f"{self.name} reused"
             self.folder.mkdir(parents=True, exist_ok=True)
             stamp.unlink(missing_ok=True)
+            wrapped.unlink(missing_ok=True)
             problem, times = run_steps([self.cmd], self.folder, "build.log")
             if problem:
                 return f"block {self.name}: {problem}", ""
+            wrapped.write_text(self.digest)
             self.wrapped.set()
             problem, more = run_steps([self.make], self.folder, "build.log", mode="a")
             if problem:
@@ -388,7 +399,8 @@ def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log
     # The wrappers have no parameters, and the blocks are built with the model's own.
     if blocks:
         cmd += ["-Wno-PINNOTFOUND"] + [str(block.library) for block in blocks]
-    cmd.append(str(port_config(top, sources, build_dir)))
+    ports = port_config(top, sources, build_dir)
+    cmd.append(str(ports))
     cmd += [str(cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp")]
     cmd += [str(source) for source in sources]
     make = ["make", "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0",
@@ -400,7 +412,8 @@ def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log
         problem = block.wait(wrapper_only=True)
         if problem:
             return problem, ""
-    digest = digest_of((cmd, make), sources + [Path(arg) for arg in extra if Path(str(arg)).is_file()], incdirs)
+    digest = digest_of((cmd, make), sources + [ports] + [Path(arg) for arg in extra if Path(str(arg)).is_file()],
+                       incdirs)
     # One C++ file per class and function group, so that make -j spreads the
     # model over every core; Verilator would otherwise merge them into as
     # many files as it has threads.
