@@ -661,8 +661,7 @@ async def test_slot_reuse(dut):
     h.set_code(1, codes.r81(ZMAX))
     for i in range(4):
         h.submit(noisy_job(rng, h, f"other-slot/{i}", 1, 3.3, cap=20, tag=7))
-    while not h.jobs:
-        await RisingEdge(dut.clk)
+    await h.wait_until(lambda: h.jobs, 20000)
     h.set_code(0, codes.random_code(rng, 12, 40, min(ZMAX, 16), name="mb12"))
     for i in range(4):
         h.submit(noisy_job(rng, h, f"reloaded/{i}", 0, 2.5 + rng.random(), cap=pick_cap(rng), tag=8))
@@ -685,8 +684,7 @@ async def test_mixed_lifting_sizes(dut):
     h.set_code(0, codes.random_code(rng, 12, 40, 16, name="small-12x40"))
     for round_number in range(6):
         h.submit(noisy_job(rng, h, f"beside-small/{round_number}", 1, 3.8, cap=16, tag=41))
-        while not h.jobs:
-            await RisingEdge(dut.clk)
+        await h.wait_until(lambda: h.jobs, 20000)
         for _ in range(int(rng.integers(0, 60))):
             await RisingEdge(dut.clk)
         for i in range(4):
@@ -731,8 +729,7 @@ async def test_reset_mid_traffic(dut):
     h.set_code(0, codes.r81(ZMAX))
     for i in range(6):
         h.submit(noisy_job(rng, h, f"before/{i}", 0, 2.8, cap=30, tag=30))
-    while len(h.jobs) < DEC_SLOTS:
-        await RisingEdge(dut.clk)
+    await h.wait_until(lambda: len(h.jobs) >= DEC_SLOTS, 20000)
     for _ in range(int(rng.integers(50, 400))):
         await RisingEdge(dut.clk)
 
