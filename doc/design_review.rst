@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had not written it.
 They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan against the requirements added four cases (R1 to
-R4), and a review of the decoder's shorter slot turnaround and a scheduler
-test added D1 to D3. The table keeps each failing case, its severity, the fix that is now in
+R4), and a review of the decoder's shorter slot turnaround, a scheduler
+test and the decoder unit tests added D1 to D4. The table keeps each failing case, its severity, the fix that is now in
 the design, and the test or run that covers it. The status column says whether
 that test or run exists and passes in this tree, as run with the make target
 named in the README.
@@ -40,9 +40,9 @@ named in the README.
      - The one-row-per-cycle decoder is kept. Capacity is stated per codeword,
        the high-water mark protects the line, and the line-rate figure is
        measured on a mix with short bursts.
-     - Line-rate run at full size; ``test_short_burst_stress``
-     - ``test_short_burst_stress`` passes at ``ZMAX=64`` (5.46 iterations on
-       average, no overflow); the full-size line-rate run is not built
+     - ``make target1``; ``test_short_burst_stress``; ``test_overflow_above_capacity``
+     - pass at ``ZMAX=64`` (5.78 iterations on average, no overflow); the
+       line-rate run passes at ``ZMAX=128`` and has not been run at 256
    * - 3
      - The codeword count was taken at acceptance but the profile at window
        open, so a rewrite in between made ingest cut ten codewords against a
@@ -69,8 +69,8 @@ named in the README.
      - High
      - A codeword whose record beat has left counts as delivered and its
        packet completes.
-     - ``test_abort_in_payload``
-     - passes
+     - ``test_abort_in_payload``; ``test_abort_stages``
+     - pass
    * - 6
      - The frame counter is never aligned to the MAC's frame numbers, so after
        a reset one ONU's payload can be delivered as another's.
@@ -94,7 +94,7 @@ named in the README.
      - One single-port bank per decoder slot. The read and the write of a
        cycle always belong to different slots.
      - Assertion in the decoder checker; synthesis maps the banks to single-port macros
-     - 48 single-port macros at ``ZMAX=64``
+     - 164 single-port macros at ``ZMAX=256``, 41 per slot
    * - 9
      - Fixed full-size reorder entries overflow ingest while a slow first
        codeword holds back its burst.
@@ -110,7 +110,8 @@ named in the README.
      - Stages re-partitioned with three tree levels in each of two stages, and
        the old message read two cycles ahead.
      - Synthesis and timing of the decoder loop
-     - each stage meets in its sub-unit before placement, the loop is not timed in one run
+     - each stage meets in its sub-unit before placement, and the decoder top
+       over its parts' models has +181 ps
    * - 11
      - The decoder is far past one layout run and at the limit of flat
        synthesis.
@@ -171,8 +172,9 @@ named in the README.
        read.
      - High
      - The pop of an aborted entry leaves the slot's mark alone.
-     - Worked by hand, cycle by cycle; no test reproduces the sequence yet
-     - fixed, not tested
+     - ``test_aborted_pop_keeps_mark`` of the decoder unit testbench, which
+       fails on the design before the fix
+     - passes
    * - D2
      - With slots freed at once, aborts in a row can queue more unload entries
        than the four-entry queue holds, and the fifth push was dropped, so a
@@ -180,8 +182,9 @@ named in the README.
      - High
      - The queue holds eight entries and no slot is offered to the scheduler
        while four wait, so at most one push per slot can follow.
-     - Worked by hand; no test reproduces the sequence yet
-     - fixed, not tested
+     - ``test_abort_train_unload_queue`` of the decoder unit testbench, which
+       fails on the design before the fix
+     - passes
    * - D3
      - Three noisy ONUs reach the floor together with an ample pool. The
        third ONU's first request meets two ONUs that still hold deficit, loses
@@ -192,3 +195,13 @@ named in the README.
        ONU is refilled to the quantum.
      - ``test_sched_fairness_three_onus``; ``test_sched_fairness_quantum``
      - pass
+   * - D4
+     - The fix of D2 holds back the free-slot offer while four unloads wait,
+       and it can withdraw a slot between the scheduler's decision and its
+       load pulse. The decoder's checker fired on a load into a slot that was
+       no longer offered, and the scheduler's checks the same condition.
+     - Low
+     - The decoder accepts a load into a slot that was free in the decision
+       cycle, and both checkers check the slot against that cycle.
+     - ``test_abort_train_unload_queue``
+     - passes

@@ -32,8 +32,12 @@ APB -------> registers and statistics <-----------------------------------------
   per cycle, exact early stop.
 - Two code slots loaded over APB with checks, so one code can be reloaded
   while the other decodes.
-- Iteration floor and cap, and a reorder buffer that delivers codewords in
-  order within each burst while bursts overtake each other.
+- An iteration scheduler with a floor, a cap, a credit pool shared by deficit
+  round robin across ONUs, and soft and high-water marks on the ingest level
+  that first stop extra iterations and then stop codewords early.
+- A reorder buffer of descriptors and pages that delivers codewords in order
+  within each burst while bursts overtake each other, with exactly one
+  record per granted codeword, aborted ones included.
 - APB4 registers, eight burst profiles with shadow registers, error counters
   and an interrupt.
 
@@ -55,14 +59,9 @@ the block through [sw/nh_regs.h](sw/nh_regs.h).
 ## Running
 
 The CI entry point is `bash .ci/run`. It checks the tools, creates a Python
-environment in `build/venv` and runs
-
-```
-make lint test mutants elab
-```
-
-On a machine with fewer than 8 cores it leaves out `make mutants`, which
-would not fit the CI time limit there, and prints that it did.
+environment in `build/venv` and runs `make test` with `make lint` and
+`make elab` beside it, then `make mutants`. On a single core it leaves out
+the mutants and prints that it did.
 
 Single tests take the knobs of the Makefile, for example
 
@@ -73,17 +72,22 @@ make test TESTS=test_noisy_onu ONUS=32 NOISY=4 SEED=3
 
 The first top-level test of a tree builds the simulation model of `nh_top`,
 and later runs reuse it while the RTL and the build command are unchanged.
-`make test` builds the top, the correlator unit and the decoder unit side by
-side as far as memory allows, and runs every test in its own simulator
+The decoder's column slice and check-node group are compiled once per `ZMAX`
+as libraries that every model links, so their code is not repeated for each
+of the 64 instances. `make test` builds the top and the unit testbenches side
+by side as far as memory allows, and runs every test in its own simulator
 process, as many at a time as there are cores (`JOBS` overrides this).
 
 | Target | What it runs |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on the whole top with its bound checkers, at `ZMAX` 64 and 256 |
-| `test` | TLM self-check, model self-tests, the top-level tests at `ZMAX=64`, the correlator unit testbench and the decoder unit testbench at `ZMAX=64` |
-| `mutants` | Every row of the mutant table (deliberate test bugs), each built once at `ZMAX=64` (see `dv/mutants/README.rst`) |
-| `test TESTS=test_shortening_sweep_full` | The shortening sweep over every RAM offset, outside the CI list for its length |
+| `test` | TLM self-check, model self-tests, the top-level tests at `ZMAX=64`, and the correlator, decoder and scheduler unit testbenches |
+| `mutants` | Every row of the mutant table (deliberate test bugs), each built once at `ZMAX=64` from the objects of the unmutated model, then the equivalence proofs (see `dv/mutants/README.rst`) |
+| `equiv` | The equivalence proofs of the mutant rows that no test can catch, on their own |
 | `elab` | Yosys reads the whole design and fails on latches, loops, undriven and multiply driven nets |
+| `test TESTS=test_shortening_sweep_full` | The shortening sweep over every RAM offset, outside the CI list for its length |
+| `target1`, `target2` | Targets 1 and 2 at `TARGET_ZMAX` (256 unless set) with 200 and 128 bursts |
+| `test-co`, `test-dc`, `test-sc` | One unit testbench |
 | `delineation` | Target 4 on the correlator unit, 10,000 bursts and 10,000 noise-only windows |
 | `accuracy` | Target 3 on the reference model |
 | `synth-units` | Each unit and decoder sub-unit at `ZMAX=64` through synthesis and timing at the slow corner |
@@ -96,29 +100,35 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Delimiter misses at sign-bit error rate 1e-2 (target 4: at most 10 in 10,000) | 0 in 10,000 bursts (64-bit delimiter, `max_err` 8, 4-word window) | `make delineation SEED=4` |
 | False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000 | `make delineation SEED=4` |
 | Fixed point against floating normalized min-sum at FER 1e-2 (target 3: within 0.25 dB) | 0.117 dB (3.048 against 2.931 dB Eb/N0, rate-0.81 code at `Z = 256`, 20,000 codewords per point, 16 iterations) | `make accuracy` |
-| Tests in the CI list (TLM self-check, model self-tests, 33 top-level tests, correlator and decoder unit testbenches, decoder turnaround) | 36 passed, 0 failed, 2 known failures (listed below) at seed 1 | `make test` |
-| Quiet codeword latency, 4 noisy ONUs of 32, `ZMAX=64` with the line scaled to one codeword per 118 cycles (target 2: 1,500 cycles; the target itself is for `ZMAX=256`) | at most 280 cycles from the last coded bit over 56 quiet codewords, every noisy codeword at the cap of 16 | `make test TESTS=test_noisy_onu ONUS=32 NOISY=4 SEED=3` |
-| Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 24 cycles (28 once in 36), 102.0 cycles per floor codeword | `make test TESTS=dc_turnaround` |
-| Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.46 iterations on average, no overflow | `make test TESTS=test_short_burst_stress` |
-| Build of the `nh_top` simulation model at `ZMAX=64`, 8 cores | about 8 minutes (verilate 3, C++ 5) | `make test` |
-| Verilator `-Wall` of the whole top | about 2 minutes at `ZMAX=64`, 6 at `ZMAX=256` | `make lint` |
-| Mutants (29 rows, deliberate test bugs) | 22 killed, 7 survivors waived as equivalent, 26 minutes on a clean clone with 8 cores | `make mutants` |
+| Tests in the CI list | 45 passed, 0 failed, 2 known failures (listed below) at seed 1: TLM self-check, model self-tests, 40 top-level tests, the correlator, decoder and scheduler unit testbenches and two decoder turnaround measurements | `make test` |
+| Target 1, line rate at minimum guard, a quarter of the bursts short, 3.15 dB, sink always ready (target: no codeword dropped or stopped by the high-water mark at `ZMAX=256`) | `ZMAX=128`: 1,140 codewords in 200 bursts, none dropped, none stopped, 7.18 iterations on average. `ZMAX=64`: 1,141 codewords, none dropped or stopped, 7.15 | `make target1 TARGET_ZMAX=128`, `make target1 TARGET_ZMAX=64` |
+| Target 2, 4 noisy ONUs of 32 at 2.0 dB, quiet ones at 3.15 dB, line at one codeword per 118 cycles (target: quiet codewords bit-exact and within 1,500 cycles at `ZMAX=256`) | `ZMAX=128`: 493 of 493 quiet codewords match their isolated decode, at most 923 cycles (mean 518) from the last coded bit. `ZMAX=64`: 479 of 479, at most 875 (mean 495) | `make target2 TARGET_ZMAX=128`, `make target2 TARGET_ZMAX=64` |
+| Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 24 cycles (28 once in 36), 102.0 cycles per floor codeword with stops decided at the boundary, as the scheduler makes them. 20 cycles (24 once), 101.0 cycles, when the last iteration is announced | `make test TESTS="dc_turnaround_decided dc_turnaround"` |
+| Forced stops, 987-bit codewords at `Z = 16` (specification: no overflow while four consecutive codewords start at least 72 cycles apart) | no overflow at one codeword every 30 cycles (34 codewords stopped below the floor), and none at 75 cycles for four. Above the limit, at 7.4 cycles per codeword, 6 bursts aborted on overflow and counted | `make test TESTS="test_high_water_no_overflow test_overflow_above_capacity"` |
+| Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.78 iterations on average, 2 codewords stopped below the floor, no overflow | `make test TESTS=test_short_burst_stress` |
+| Mutants (30 rows, deliberate test bugs) | @@MUTANTS@@ | `make mutants` |
+| Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 117 s | `make equiv` |
+| Build of the `nh_top` simulation model at `ZMAX=64` (figure: under 5 minutes on 8 cores) | 106 s on a clean clone with 8 cores (verilate 50, C++ 41) and the two decoder libraries beside it (18 and 36 s), 46 MB of C++ | `make test` in `bash .ci/run` |
+| `bash .ci/run` on a clean clone with an empty HOME | @@CI@@ | |
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
-(ideal clocks, no buffering, 972 ps assumed on each unit's ports), each
-distinct module once, measured by `make syn-unit-<module>-256`. The decoder's
-total is 12.3 million cells against the plan's 4.5 million, almost all of it
-the 64 column slices.
+(ideal clocks, no buffering, no wire load, 972 ps assumed on each unit's
+ports), each distinct module once, measured by `make syn-model-<module>-256`.
+The decoder's total is 12.3 million cells against the plan's 4.5 million,
+almost all of it the 64 column slices. Ingest maps its assembly engine once
+and is timed over the engine's model, as the decoder is over its parts.
 
 | Module | Instances | Cells | Cells in all | Flops | Macros | Worst setup slack at WC (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
 | `nh_dc_col` | 64 | 149,300 | 9,555,200 | 14,413 | 0 | +410 |
 | `nh_dc_cng` | 32 | 71,325 | 2,282,400 | 1,128 | 0 | +468 |
-| `nh_dc_msg` | 1 | 80,466 | 80,466 | 12,032 | 188 | -1,818 |
-| `nh_dc_load` | 1 | 216,570 | 216,570 | 4,242 | 0 | +1,152 |
-| `nh_dc_unload` | 1 | 136,266 | 136,266 | 2,712 | 0 | not obtained |
-| `nh_dc_ctl` | 1 | 14,497 | 14,497 | 4,051 | 0 | +894 |
-| `nh_ig` | 1 | 712,220 | 712,220 | 45,834 | 128 | -77 |
+| `nh_dc_msg` | 1 | 78,821 | 78,821 | 20,518 | 164 | +29 |
+| `nh_dc_load` | 1 | 213,240 | 213,240 | 4,241 | 0 | +1,095 |
+| `nh_dc_unload` | 1 | 131,467 | 131,467 | 3,096 | 0 | +1,242 |
+| `nh_dc_ctl` | 1 | 16,244 | 16,244 | 4,312 | 0 | +291 |
+| `nh_dc` (its own logic over the parts' models) | 1 | 11 | 11 | 0 | 0 | +181 |
+| `nh_ig_asm` | 4 | 270,932 | 1,083,728 | 23,346 | 0 | +12 |
+| `nh_ig` (its own logic over the engine's model) | 1 | 178,863 | 178,863 | 7,561 | 128 | +287 |
 | `nh_co` | 1 | 100,681 | 100,681 | 7,094 | 0 | +1,209 |
 | `nh_gs` | 1 | 64,423 | 64,423 | 10,720 | 1 | +480 |
 | `nh_ro` | 1 | 79,262 | 79,262 | 14,050 | 4 | +502 |
@@ -126,29 +136,32 @@ the 64 column slices.
 | `nh_ct` | 1 | 7,679 | 7,679 | 1,201 | 13 | +1,435 |
 | `nh_sc` | 1 | 3,710 | 3,710 | 211 | 0 | +287 |
 
-The column slice's stage 1 (posterior read, rotator, subtract and magnitude)
-arrives at 1,249 ps against the 2,778 ps period, and the check-node tree
-stages have at least +783 ps. The message memory maps to 188 single-port
-macros, 47 per decoder slot. The decoder top was timed over the models of its
-sub-units except `nh_dc_unload`, and `nh_top` has not been synthesized. These
-figures predate the last changes to ingest, the decoder's slot control and
-the scheduler's round robin.
+The decoder's paths between column slices, check-node groups and message
+memory have at least +181 ps, the worst from the slot select of `nh_dc_ctl`
+(fanout 65) into the column slices. The message memory maps to 164
+single-port macros, 41 per decoder slot, and every bank's enable, write
+enable and address come straight from flops. The column slice and check-node
+netlists were carried over from an earlier run after checking that the
+front end reads the current RTL to the same design, and were timed again.
+`nh_co`, `nh_gs`, `nh_ro`, `nh_rg`, `nh_ct` and `nh_sc` were not run again
+after their last RTL changes, `nh_sc` is older than its forced-stop rule, and
+`nh_top` has not been synthesized.
 
 ## Known issues
 
 | Issue | Reason or figure |
 | --- | --- |
-| `make mutants` runs in CI only on 8 cores or more | Every mutant is a build of its own, and the mutants take about half an hour on 8 cores, so `.ci/run` skips them on a smaller machine and says so. On a clean clone with 8 cores shared with other jobs, `make lint` took 9 minutes and `make test` 9, and `make elab` takes about 3, against an aim of ten for the three |
-| Seven equivalent mutants are waived against a limit of two | The draw put seven faults on reset values of registers that are written before they are read (M03, M18, M20, M22, M28, M29, M30). Each waiver gives its reason in the table. eqy proved every partition of `nh_ro_out` but the mutated register's own for M20 (536 of 537), and no whole-module proof is in the tree |
-| Decoder slot turnaround is 24 cycles against the planned 20 | 102 cycles per floor codeword against 101 (`make test TESTS=dc_turnaround`, a listed failing test). The load command follows the stop decision by two cycles and row 0 of the 12-row code needs 14 of its 16 RAM words, so the last 4 cycles need the load to be admitted before the stop is known |
-| Forced stops do not always keep ingest from overflowing | Two-codeword bursts of 987-bit codewords (`Z = 16`) at one codeword every 30 cycles abort bursts on overflow with the sink always ready (`test_high_water_no_overflow`, a listed failing test). The specification does not yet state the codeword rate up to which forced stops hold the line |
-| Targets 1 and 2 are not measured at full size | The line-rate and isolation runs at `ZMAX=256` are not built. Target 2 is checked at `ZMAX=64` with the line scaled to the full-size codeword interval |
-| The decoder is 2.7 times the planned size | 12.3 million cells at `ZMAX=256` against 4.5 million (`make syn-unit-nh_dc_col-256` and the other decoder parts). The column slice is 149,300 cells, of which the posterior flops and the per-entry subtract and add dominate |
-| Three paths fail setup before placement | `nh_dc_msg` by -1,818 ps (a slot select fanning out to 47 macro address pins, -156 ps after resizing), `nh_ig` by -77 ps (an abort bit to 16 macro enables), and the decoder top by -5,645 ps (one tag bit to 1,024 macro data pins). All are unbuffered fanout into macros, which synthesis alone does not repair |
-| `make synth` is not complete at `ZMAX=256` | `nh_dc_unload`'s timing report stalled and has no slack, `nh_top` over its unit models has not run, and the figures predate the last ingest, slot control and round-robin changes. `nh_ig` takes 55 minutes to synthesize |
-| Ingest grew by three quarters | Four assembly engines, each with its own rotators, take `nh_ig` from 242,623 to 423,811 cells at `ZMAX=64` (+464 ps at WC, `make synth-units`). Sharing the rotators per cut segment is not built |
-| The simulation models are large | The decoder at `ZMAX=64` verilates to about 170 MB of C++, so the `nh_top` and `nh_dc` builds take 7 to 8 minutes each on 8 cores, most of it the C++ compile, against a figure of 5 minutes for `nh_top`. Verilator 5.052 inlined hierarchical blocks of the column slice, so they do not share that code. A run on 2 cores has not been measured |
-| Two decoder faults found by reading are fixed but not tested | Rows D1 and D2 of the design review (an unload mark cleared by an aborted entry, and an unload queue overflow after aborts in a row) were worked by hand; no test reproduces either sequence yet |
-| The TLM rejects a late grant that follows another late grant | The specification accepts it, because a predecessor found late is not waiting. Tests keep a plain burst between late grants |
-| Not checked by a test | Counter saturation (32-bit counters that any write clears), an abort in the same cycle as a record beat, a code-slot open in the acceptance cycle itself, the decoder's assertions against planted faults |
+| Targets 1 and 2 are not measured at full size | The `nh_top` model at `ZMAX=256` did not build: Verilator was killed at 14.4 GB after 26 minutes of verilating, with other jobs holding most of the machine's 24 GB. The largest run is `ZMAX=128` (43 minutes to build, 5.1 GB), with the line scaled to the full-size codeword interval. At `ZMAX=128` and below the output is not the bottleneck that the 89 % sink rate makes it at full size |
+| CI time | @@CITIME@@ |
+| Decoder slot turnaround is 24 cycles at the top level against the planned 20 | The decoder reaches 20 cycles (24 once in 36) when the scheduler announces a codeword's last iteration with `sc_dc_dec_last` (`make test TESTS=dc_turnaround`, a listed failing test for the one 24). `nh_sc` does not announce it yet and the top ties the input low, so stops decided at the boundary cost 24 cycles (`dc_turnaround_decided`, a listed failing test) |
+| The forced-stop limit is checked at `Z = 16` only | The specification's limit of four codewords in 72 cycles comes from the design's figures and a cycle model that is not in the tree. The tests run at `Z = 16` and `ZMAX=64`, where loads are shorter than at `Z = 256`. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
+| The decoder is 2.7 times the planned size | 12.3 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 149,300 cells, of which the posterior flops and the per-entry subtract and add dominate |
+| `make synth` is not complete at `ZMAX=256` | `nh_top` over its unit models has not been synthesized, so paths between units are not timed. Six units were not run again after their last RTL changes (see Results). The BC reports and models of `nh_dc` and `nh_ig` were not written, and their WC reports came from the STA script run by hand through the flow. Both corners in one OpenSTA run stalled on `nh_dc_unload`, so each corner now runs on its own |
+| Untimed new paths | The decoder's new path from the scheduler's stop decision through the unload request selection into the unload start registers (an adder included), and the scheduler's mark decision, have not been synthesized. `nh_dc_msg`'s `bank_read` output, used only by the checker, has 29 ps of margin |
+| Ingest grew by three quarters | Four assembly engines, each with its own rotators, take `nh_ig` from 242,623 to 423,811 cells at `ZMAX=64` (`make synth-units`) and to 1.26 million at `ZMAX=256`. Sharing the rotators per cut segment is not built |
+| The decoder models still take minutes | At `ZMAX=256` the decoder unit takes 17 minutes to build (verilate 512 s), most of it `nh_dc.v`'s per-bit wiring between columns and check nodes. Models that link the decoder libraries print UNOPTFLAT warnings, because a library's wrapper makes every output depend on every input. Verilator's `no_inline` kept per-instance code and `hier_block` did not swap in blocks whose parameters equal the defaults |
+| One equivalence proof runs at a size no build ships | M29's proof is undecided after 400 s at `ZMAX=64` and is proved at 16. The proofs tie off x bits of out-of-range selects as 0 in both copies, and two rows (M03, M30) rely on a rule about a neighbouring module's output that is proved on that module |
+| Assertion changes | The decoder can withdraw a free slot in the cycle of the scheduler's load pulse while four unloads wait (the fix of D2), and the load still lands. The decoder's and the scheduler's checkers now check the slot against the decision cycle (row D4) |
+| Assumptions of the abort tests | The specification gives no time from an abort to the output, so `test_abort_stages` expects a record first shown more than 16 cycles after the abort to be aborted. Only collisions can be timed into a chosen stage from the ports |
+| Not checked by a test | Counter saturation (32-bit counters that any write clears), a code-slot open in the acceptance cycle itself, a cap below the floor, a soft mark above the high-water mark, the decoder's assertions against planted faults |
 | Formal, coverage and layout | Not built or not run yet |
