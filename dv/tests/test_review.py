@@ -614,6 +614,9 @@ async def test_long_sink_stall(dut):
     if high:
         failures.append(f"grant_tready high for {len(high)} cycles with the table full, first at cycle {high[0]}")
     overflows = await env.fw.read(rm.CNT_OVERFLOW)
+    overflowed = {rec.burst for rec in env.epoch.records if rec.aborted and rec.cause == rm.CAUSE_OVERFLOW}
+    if overflows != len(overflowed):
+        failures.append(f"CNT_OVERFLOW reads {overflows}, but {len(overflowed)} bursts have overflow records")
     env.log.info(f"burst table full from cycle {full_since} to {stall_end}, {overflows} overflows; "
                  f"scoreboard: {env.scoreboard.tally.line()}")
     errors += failures
