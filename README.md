@@ -106,10 +106,10 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 24 cycles (28 once in 36), 102.0 cycles per floor codeword with stops decided at the boundary, as the scheduler makes them. 20 cycles (24 once), 101.0 cycles, when the last iteration is announced | `make test TESTS="dc_turnaround_decided dc_turnaround"` |
 | Forced stops, 987-bit codewords at `Z = 16` (specification: no overflow while four consecutive codewords start at least 72 cycles apart) | no overflow at one codeword every 30 cycles (34 codewords stopped below the floor), and none at 75 cycles for four. Above the limit, at 7.4 cycles per codeword, 6 bursts aborted on overflow and counted | `make test TESTS="test_high_water_no_overflow test_overflow_above_capacity"` |
 | Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.78 iterations on average, 2 codewords stopped below the floor, no overflow | `make test TESTS=test_short_burst_stress` |
-| Mutants (30 rows, deliberate test bugs) | @@MUTANTS@@ | `make mutants` |
+| Mutants (30 rows, deliberate test bugs) | 23 killed, 7 proved equivalent, 0 waived, 0 not counted, 724 s on a clean clone with 8 cores | `make mutants` |
 | Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 117 s | `make equiv` |
 | Build of the `nh_top` simulation model at `ZMAX=64` (figure: under 5 minutes on 8 cores) | 106 s on a clean clone with 8 cores (verilate 50, C++ 41) and the two decoder libraries beside it (18 and 36 s), 46 MB of C++ | `make test` in `bash .ci/run` |
-| `bash .ci/run` on a clean clone with an empty HOME | @@CI@@ | |
+| `bash .ci/run` on a clean clone with an empty HOME | 20 minutes on a clean machine with 8 cores: `make test` 300 s with `make lint` (471 s) and `make elab` (198 s) beside it, then `make mutants` 724 s. Verilator lint at `ZMAX=256` failed on a replication-limit warning in the message memory, which is now waived with its reason and passed on its own | |
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
 (ideal clocks, no buffering, no wire load, 972 ps assumed on each unit's
@@ -152,7 +152,7 @@ after their last RTL changes, `nh_sc` is older than its forced-stop rule, and
 | Issue | Reason or figure |
 | --- | --- |
 | Targets 1 and 2 are not measured at full size | The `nh_top` model at `ZMAX=256` did not build: Verilator was killed at 14.4 GB after 26 minutes of verilating, with other jobs holding most of the machine's 24 GB. The largest run is `ZMAX=128` (43 minutes to build, 5.1 GB), with the line scaled to the full-size codeword interval. At `ZMAX=128` and below the output is not the bottleneck that the 89 % sink rate makes it at full size |
-| CI time | @@CITIME@@ |
+| CI on 2 cores | An earlier tree of this version took 87 minutes under `taskset -c 0,1` with the mutants, on a machine shared with other jobs, inside the 120-minute limit but far over the 30-minute aim. The tree as it stands has not been run on 2 cores |
 | Decoder slot turnaround is 24 cycles at the top level against the planned 20 | The decoder reaches 20 cycles (24 once in 36) when the scheduler announces a codeword's last iteration with `sc_dc_dec_last` (`make test TESTS=dc_turnaround`, a listed failing test for the one 24). `nh_sc` does not announce it yet and the top ties the input low, so stops decided at the boundary cost 24 cycles (`dc_turnaround_decided`, a listed failing test) |
 | The forced-stop limit is checked at `Z = 16` only | The specification's limit of four codewords in 72 cycles comes from the design's figures and a cycle model that is not in the tree. The tests run at `Z = 16` and `ZMAX=64`, where loads are shorter than at `Z = 256`. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
 | The decoder is 2.7 times the planned size | 12.3 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 149,300 cells, of which the posterior flops and the per-entry subtract and add dominate |
@@ -160,7 +160,7 @@ after their last RTL changes, `nh_sc` is older than its forced-stop rule, and
 | Untimed new paths | The decoder's new path from the scheduler's stop decision through the unload request selection into the unload start registers (an adder included), and the scheduler's mark decision, have not been synthesized. `nh_dc_msg`'s `bank_read` output, used only by the checker, has 29 ps of margin |
 | Ingest grew by three quarters | Four assembly engines, each with its own rotators, take `nh_ig` from 242,623 to 423,811 cells at `ZMAX=64` (`make synth-units`) and to 1.26 million at `ZMAX=256`. Sharing the rotators per cut segment is not built |
 | The decoder models still take minutes | At `ZMAX=256` the decoder unit takes 17 minutes to build (verilate 512 s), most of it `nh_dc.v`'s per-bit wiring between columns and check nodes. Models that link the decoder libraries print UNOPTFLAT warnings, because a library's wrapper makes every output depend on every input. Verilator's `no_inline` kept per-instance code and `hier_block` did not swap in blocks whose parameters equal the defaults |
-| One equivalence proof runs at a size no build ships | M29's proof is undecided after 400 s at `ZMAX=64` and is proved at 16. The proofs tie off x bits of out-of-range selects as 0 in both copies, and two rows (M03, M30) rely on a rule about a neighbouring module's output that is proved on that module |
+| The equivalence proofs are not run through eqy or mcy | Each proof is a SymbiYosys run (`abc` signal correspondence and `pdr`) on a Yosys miter of the whole module from reset, because eqy's partitioned proof cannot hold a reset-value fault in the partition of the mutated register. M29's proof is undecided after 400 s at `ZMAX=64` and is proved at 16, a size no build ships. The proofs tie off x bits of out-of-range selects as 0 in both copies, and two rows (M03, M30) rely on a rule about a neighbouring module's output that is proved on that module |
 | Assertion changes | The decoder can withdraw a free slot in the cycle of the scheduler's load pulse while four unloads wait (the fix of D2), and the load still lands. The decoder's and the scheduler's checkers now check the slot against the decision cycle (row D4) |
 | Assumptions of the abort tests | The specification gives no time from an abort to the output, so `test_abort_stages` expects a record first shown more than 16 cycles after the abort to be aborted. Only collisions can be timed into a chosen stage from the ports |
 | Not checked by a test | Counter saturation (32-bit counters that any write clears), a code-slot open in the acceptance cycle itself, a cap below the floor, a soft mark above the high-water mark, the decoder's assertions against planted faults |
