@@ -21,3 +21,6 @@ lint_off -rule SYNCASYNCNET -file "*common/nh_rst_sync.v" -match "*sync_q*"
 // The scheduler checker's start flag begins at 0 in simulation and is set by the first reset, so that
 // its $past checks never read the flops' random start-up state. The checker is never synthesized.
 lint_off -rule PROCASSINIT -file "*sva/nh_sc_sva.sv" -match "*reset_seen_q*"
+
+// A zero message row at ZMAX=256 is 10,240 bits, wider than Verilator's replication limit.
+lint_off -rule WIDTHCONCAT -file "*dc/nh_dc_msg.v" -match "*MSGS_W*"
