@@ -439,10 +439,13 @@ class Env:
         cover.coverage_db.export_to_xml("coverage_top.xml")
         return errors
 
-    async def finish(self):
-        errors = self.check()
+    def report(self, errors, what="check failures"):
+        """Log the first 40 errors and fail the test if there are any."""
         for text in errors[:40]:
             self.log.error(text)
         if len(errors) > 40:
             self.log.error(f"... {len(errors) - 40} more")
-        assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+        assert not errors, f"{len(errors)} {what}, first: {errors[0]}"
+
+    async def finish(self):
+        self.report(self.check())

@@ -1,9 +1,7 @@
 """Top-level tests of aborts in every stage of a codeword, of late grants and of reset under traffic."""
 
 import os
-import re
 from dataclasses import dataclass, field
-from pathlib import Path
 
 import cocotb
 
@@ -13,6 +11,7 @@ from nh_model.cut import cut
 
 from tb import regmap as rm
 from tb.agents import Agent, read_int
+from tb.defs import cwd_field
 from tb.line import D64, FULL_RATE, LANES, QUARTER_RATE
 from tb.regmap import Record
 from tb.start import bring_up, settle_grants
@@ -30,25 +29,8 @@ FOLLOWER_WINDOW = 40
 STAGE_LIMIT = 20000
 
 
-def include_fields(*names):
-    text = (Path(__file__).resolve().parents[2] / "rtl" / "include" / "nh_defs.vh").read_text()
-    found = {}
-    for name in names:
-        match = re.search(rf"localparam\s+{name}\s*=\s*(\d+)\s*;", text)
-        if match is None:
-            raise RuntimeError(f"{name} is not defined in nh_defs.vh")
-        found[name] = int(match.group(1))
-    return found
-
-
-CWD = include_fields("CWD_TAG_LSB", "CWD_IDX_LSB", "CWD_BURST_LSB", "TAG_W", "IDX_W")
-
-
 def cwd_fields(cwd):
-    tag = (cwd >> CWD["CWD_TAG_LSB"]) & ((1 << CWD["TAG_W"]) - 1)
-    index = (cwd >> CWD["CWD_IDX_LSB"]) & ((1 << CWD["IDX_W"]) - 1)
-    burst = (cwd >> CWD["CWD_BURST_LSB"]) & 0xFFFF
-    return tag, burst, index
+    return cwd_field(cwd, "tag"), cwd_field(cwd, "burst"), cwd_field(cwd, "idx")
 
 
 def r81(z):
@@ -684,9 +666,7 @@ async def test_abort_stages(dut):
         value = await fw.read(addr)
         if value:
             errors.append(f"{name} reads {value}")
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(errors)
 
 
 @cocotb.test()
@@ -731,9 +711,7 @@ async def test_late_after_late(dut):
     status = await fw.read(rm.IRQ_STATUS)
     if status != rm.IRQ_LATE or not read_int(dut.irq):
         errors.append(f"IRQ_STATUS {status:#x}, irq {read_int(dut.irq)} after two late grants")
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(errors)
 
 
 # reset under traffic
@@ -907,9 +885,7 @@ async def test_reset_midtraffic(dut):
     if len(decoded) != len(env.epoch.records) or not decoded:
         failures.append(f"{len(env.epoch.records) - len(decoded)} aborted records after the reset")
     errors += failures
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(errors)
 
 
 @cocotb.test()
@@ -958,6 +934,4 @@ async def test_miss_then_min_guard(dut):
     status = await fw.read(rm.IRQ_STATUS)
     if misses != len(pairs) or status != rm.IRQ_MISS or not read_int(dut.irq):
         errors.append(f"CNT_MISS {misses}, IRQ_STATUS {status:#x}, irq {read_int(dut.irq)} after {len(pairs)} misses")
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(errors)

@@ -402,9 +402,7 @@ async def run_sweep(dut, name, groups, stride, limit):
     if overflows:
         errors.append(f"CNT_OVERFLOW reads {overflows}, {len(overflow)} bursts aborted on overflow")
     env.log.info(f"scoreboard: {env.scoreboard.tally.line()}")
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, {len(failing)} failing geometries, first: {errors[0]}"
+    env.report(errors, f"check failures ({len(failing)} failing geometries)")
 
 
 SWEEP_GROUPS = [
@@ -526,9 +524,7 @@ async def test_abort_in_payload(dut):
     if collisions != len(cases):
         failures.append(f"CNT_COLLISION reads {collisions}, expected {len(cases)}")
     errors += failures
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(errors)
 
 
 class GrantReadyProbe:
@@ -620,9 +616,7 @@ async def test_long_sink_stall(dut):
     env.log.info(f"burst table full from cycle {full_since} to {stall_end}, {overflows} overflows; "
                  f"scoreboard: {env.scoreboard.tally.line()}")
     errors += failures
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(errors)
 
 
 def set_noise(env, plan, index, ebn0_db, converge=None, tries=400):
@@ -716,9 +710,7 @@ async def test_slow_first_codeword(dut):
     overflows = await env.fw.read(rm.CNT_OVERFLOW)
     if overflows:
         errors.append(f"CNT_OVERFLOW reads {overflows}")
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(errors)
 
 
 @cocotb.test()
@@ -780,9 +772,7 @@ async def test_high_water(dut):
     overflows = await env.fw.read(rm.CNT_OVERFLOW)
     if overflows:
         errors.append(f"CNT_OVERFLOW reads {overflows}")
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(errors)
 
 
 @cocotb.test()
@@ -817,9 +807,7 @@ async def test_short_burst_stress(dut):
     overflows = await env.fw.read(rm.CNT_OVERFLOW)
     if overflows:
         errors.append(f"CNT_OVERFLOW reads {overflows}")
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(errors)
 
 
 # Forced stops on the 12-row code hold ingest while any four consecutive
@@ -930,9 +918,7 @@ async def test_overflow_above_capacity(dut):
     if decoded:
         env.log.info(f"{len(decoded)} codewords decoded, average {np.mean([r.iters for r in decoded]):.2f} "
                      f"iterations; {len(overflowed)} bursts aborted on overflow")
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(errors)
 
 
 class CycleHook:
@@ -1097,6 +1083,4 @@ async def test_code_reload_refused(dut):
                f"commit {offset:+d} cycles from the acceptance: first record should carry the {seen} "
                f"profile's {info} information bits")
     errors = env.check() + failures
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(errors)

@@ -73,10 +73,7 @@ def check_counts(env, want, failures, what):
 
 
 async def finish(env, failures):
-    errors = env.check() + failures
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+    env.report(env.check() + failures)
 
 
 def mixed_bursts(noisy_onus, clean_onus):

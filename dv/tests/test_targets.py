@@ -66,12 +66,6 @@ def isolated_iterations(code, cwp, cap):
     return result.iters if result.converged else cap
 
 
-def fail_with(env, errors):
-    for text in errors[:40]:
-        env.log.error(text)
-    assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
-
-
 @cocotb.test()
 async def test_target1_line_rate(dut):
     """Back-to-back bursts of the upstream mix at minimum guard: no codeword dropped or stopped early."""
@@ -114,7 +108,7 @@ async def test_target1_line_rate(dut):
     if forced:
         errors.append(f"{len(forced)} of {sent} codewords stopped below the floor by the high-water mark, "
                       f"at {np.mean([rec.iters for rec in forced]):.2f} iterations on average")
-    fail_with(env, errors)
+    env.report(errors)
 
 
 @cocotb.test()
@@ -194,4 +188,4 @@ async def test_target2_isolation(dut):
         errors.append(f"{quiet - matched} of {quiet} quiet codewords differ from their isolated decode")
     if late:
         errors.append(f"{len(late)} quiet codewords finished later than {LATENCY_LIMIT} cycles, first {late[0]}")
-    fail_with(env, errors)
+    env.report(errors)

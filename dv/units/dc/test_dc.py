@@ -11,9 +11,10 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path[:0] = [str(Path(__file__).resolve().parents[2] / "model"), str(Path(__file__).resolve().parents[2])]
 
 from nh_model import channel, codes, fixed  # noqa: E402
+from tb.defs import CWD_FIELDS  # noqa: E402
 
 SEED = int(os.environ.get("NH_SEED", "1"))
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
@@ -32,9 +33,6 @@ IG_RD_LAT = 2
 
 # Outputs may lag an abort by this many cycles before it must show.
 ABORT_SLACK = 4
-
-CWD_FIELDS = {"tag": (0, 7), "idx": (7, 16), "onu": (23, 8), "burst": (31, 16), "cslot": (47, 1),
-              "last": (48, 1), "p": (49, 16), "s": (65, 16), "k": (81, 16), "n": (97, 16)}
 
 OUTPUTS = ["dc_sc_slot_free", "dc_sc_bnd_valid", "dc_ig_rd_valid", "dc_ig_release_valid", "dc_ct_rd_valid",
            "dc_ro_wr_valid", "dc_ro_done_valid"]

@@ -16,8 +16,12 @@ STOPPING = 4
 # A state set larger than this means the checker has lost track.
 MAX_BRANCHES = 256
 
-CWD_FIELDS = {"tag": (0, 7), "idx": (7, 16), "onu": (23, 8), "burst": (31, 16), "cslot": (47, 1),
-              "last": (48, 1), "p": (49, 16), "s": (65, 16), "k": (81, 16), "n": (97, 16)}
+# codeword descriptor layout, read from the RTL include file
+import sys  # noqa: E402
+from pathlib import Path  # noqa: E402
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+from tb.defs import CWD_FIELDS  # noqa: E402
 
 
 def cwd_field(word, name):
