@@ -59,6 +59,7 @@ CI_TESTS = [
     "test_high_water",
     "test_short_burst_stress",
     "test_code_reload_refused",
+    "test_open_at_acceptance",
     "test_header_map",
     "test_interrupts",
     "test_pslverr",

@@ -188,7 +188,8 @@ class ApbMaster(Agent):
         self.finished = op
         self.log.append(op)
         kind = "write" if op.write else "read"
-        if op.err != op.expect_err:
+        # expect_err None leaves pslverr to the caller, where timing decides it
+        if op.expect_err is not None and op.err != op.expect_err:
             raise ProtocolError(f"APB {kind} {op.addr:#06x} data {op.data:#x}: pslverr {int(op.err)}, "
                                 f"expected {int(op.expect_err)}")
         in_window = CT_WINDOW[0] <= op.addr <= CT_WINDOW[1]

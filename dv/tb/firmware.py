@@ -38,13 +38,15 @@ class Firmware:
         return await self.access(addr, True, data, expect_err)
 
     # code table
-    async def load_code(self, slot, base, z=None, expect_refusal=False):
+    async def load_code(self, slot, base, z=None, expect_refusal=False, opened=False):
+        """Open, fill and commit a code slot. With opened, the slot was opened already and is only filled."""
         code = lift(base, z)
         epoch = self.env.epoch
-        op = await self.write(rm.CT_CMD, rm.ct_cmd(rm.CT_OPEN, slot), expect_err=expect_refusal)
-        if expect_refusal:
-            return None
-        epoch.code_log.append((op.cycle, slot, None))
+        if not opened:
+            op = await self.write(rm.CT_CMD, rm.ct_cmd(rm.CT_OPEN, slot), expect_err=expect_refusal)
+            if expect_refusal:
+                return None
+            epoch.code_log.append((op.cycle, slot, None))
         geom = code.m_b | (code.n_b << 8) | ((code.z.bit_length() - 1) << 16)
         await self.write(rm.ct_geom(slot), geom)
         for r in range(code.m_b):

@@ -110,6 +110,11 @@ def ct_cmd(command, slot, row=0):
     return command | (slot << 4) | (row << 8)
 
 
+def ct_uses(status, slot):
+    """Uses of a code slot in a CT_STATUS value."""
+    return (status >> (8 + 8 * slot)) & 0xFF
+
+
 def search_word(length, max_err, window):
     return (length & 0x7F) | ((max_err & 0x7F) << 8) | ((window & 0xFF) << 16)
 

@@ -1241,10 +1241,6 @@ async def test_counter_meets_apb(dut):
 # Code reload under traffic
 
 
-def slot_uses(status, slot):
-    return (status >> (8 + 8 * slot)) & 0xFF
-
-
 @cocotb.test()
 async def test_code_reload_traffic(dut):
     """Code slot 1 reloads while slot 0 decodes, then traffic moves to the new code.
@@ -1278,7 +1274,7 @@ async def test_code_reload_traffic(dut):
     plan = env.burst(24, 1, code_b, 16, D32, window=4, ebn0_db=3.0, lead_words=150)
     await plan.txn.done.wait()
     status = await fw.read(rm.CT_STATUS)
-    expect(slot_uses(status, 1) >= 1, f"CT_STATUS {status:#x}: no use of slot 1 with a queued grant")
+    expect(rm.ct_uses(status, 1) >= 1, f"CT_STATUS {status:#x}: no use of slot 1 with a queued grant")
     await fw.load_code(1, code_c, expect_refusal=True)
     refusals += 1
     expect(env.pma.next_word < plan.open_word, "the window opened before the refused open")
@@ -1290,7 +1286,7 @@ async def test_code_reload_traffic(dut):
     onu = 30
     while True:
         status = await fw.read(rm.CT_STATUS)
-        if slot_uses(status, 1) == 0:
+        if rm.ct_uses(status, 1) == 0:
             break
         if not env.mac.pending() and env.epoch.line.plan_end < LANES * (env.pma.next_word + 400):
             slot0_burst(onu)
@@ -1326,7 +1322,7 @@ async def test_code_reload_traffic(dut):
                 status = op.rdata
                 expect(status & 0xF == 0b1001, f"CT_STATUS {status:#x} during the reload: "
                                                "slot 0 valid, slot 1 open")
-                expect(slot_uses(status, 0) >= 1 or busy_checks > 1,
+                expect(rm.ct_uses(status, 0) >= 1 or busy_checks > 1,
                        f"CT_STATUS {status:#x}: slot 0 had no use while slot 1 was loading")
         await env.cycles(40)
     await load
@@ -1339,7 +1335,7 @@ async def test_code_reload_traffic(dut):
     slot0_burst(onu)
     await settle_grants(env)
     status = await fw.read(rm.CT_STATUS)
-    if slot_uses(status, 0):
+    if rm.ct_uses(status, 0):
         await fw.load_code(0, code_a, expect_refusal=True)
         refusals += 1
     else:
@@ -1396,7 +1392,7 @@ async def test_code_reload_traffic(dut):
     sweep_ops, outcomes, accepted = [], [], 0
     for offset in range(-6, 10):
         status = await fw.read(rm.CT_STATUS)
-        while slot_uses(status, 1):
+        while rm.ct_uses(status, 1):
             await env.cycles(40)
             status = await fw.read(rm.CT_STATUS)
         if not status & 0b10:

@@ -1084,3 +1084,155 @@ async def test_code_reload_refused(dut):
                f"profile's {info} information bits")
     errors = env.check() + failures
     env.report(errors)
+
+
+async def open_meets_acceptance(env, hook, slot, profile, code, offset, waits, onu):
+    """A CT_CMD open of slot that completes offset cycles after the acceptance of a grant naming it.
+
+    The open is queued in the drive phase of a cycle and completes after
+    its setup and access cycles and the expected wait states. The grant is
+    queued so that it moves in the planned cycle. Returns (open operation,
+    grant, burst plan).
+    """
+    open_word = max(env.epoch.line.plan_end // LANES + 2, env.pma.next_word + 150)
+    frame, start_word = env.position(open_word)
+    words = -(-2 * code.n // LANES)
+    txn = GrantTxn(frame, start_word, words, onu, profile)
+    plan = env.burst(onu, profile, code, words, D64, window=4, open_word=open_word, back_words=0, txn=txn,
+                     ebn0_db=4.5)
+    posted = {}
+    now = env.engine.cycle + 4
+
+    def queue_open():
+        posted["op"] = env.apb.submit(rm.CT_CMD, True, rm.ct_cmd(rm.CT_OPEN, slot), expect_err=None)
+
+    def queue_grant():
+        env.grant_port.post(txn, rm.pack_grant(frame, start_word, words, onu, profile))
+        env.epoch.grants.append(txn)
+
+    hook.at(now, queue_open)
+    hook.at(now + 1 + waits - offset, queue_grant)
+    while txn.cycle < 0 or "op" not in posted:
+        await env.cycles(1)
+    op = posted["op"]
+    await op.done.wait()
+    return op, txn, plan
+
+
+@cocotb.test()
+async def test_open_at_acceptance(dut):
+    """A code slot open that completes before, in or after the acceptance cycle of a grant that names the slot.
+
+    An open before the acceptance succeeds and the grant is rejected for its
+    invalid slot. From the acceptance cycle on the grant holds a use, so the
+    open is refused and the burst decodes with the code it was accepted with.
+    """
+    slot, profile = 1, 1
+    env = await bring_up(dut, "test_open_at_acceptance")
+    fw = env.fw
+    code_pair = [codes.r50(min(16, ZMAX)), codes.random_code(env.rng, 4, 16, min(16, ZMAX), name="other")]
+    failures = []
+
+    def expect(cond, text):
+        if not cond:
+            failures.append(f"cycle {env.engine.cycle}: {text}")
+        return bool(cond)
+
+    async def load_first_code():
+        await fw.load_code(slot, code_pair[0])
+        await fw.set_profile(profile, D64, max_err=8, window=4, code_slot=slot)
+        await env.cycles(60)
+
+    await load_first_code()
+    hook = env.engine.add(CycleHook(env.engine))
+    open_command = rm.ct_cmd(rm.CT_OPEN, slot)
+    waits = [op.waits for op in env.apb.log if op.addr == rm.CT_CMD and op.data == open_command][-1]
+    current = 0
+    landed_at = {}
+    onu = 100
+    for planned in (-2, -1, 0, 1, 2):
+        for _ in range(3):
+            # the slot must be valid and without a use before every try
+            status = await fw.read(rm.CT_STATUS)
+            while rm.ct_uses(status, slot):
+                await env.cycles(100)
+                status = await fw.read(rm.CT_STATUS)
+            expect(status & (1 << slot) and not status & (4 << slot), f"CT_STATUS {status:#x} before a try")
+            await fw.write(rm.IRQ_STATUS, 0x3F)
+            refused_before = await fw.read(rm.CNT_CT_REFUSED)
+            rejected_before = await fw.read(rm.CNT_REJECT)
+            await env.cycles(60)
+
+            code = code_pair[current]
+            op, txn, plan = await open_meets_acceptance(env, hook, slot, profile, code, planned, waits, onu)
+            landed = op.cycle - txn.cycle
+            where = f"open {landed:+d} cycles from the acceptance (onu {onu})"
+            await env.cycles(100)
+            refused = await fw.read(rm.CNT_CT_REFUSED) - refused_before
+            rejected = await fw.read(rm.CNT_REJECT) - rejected_before
+            irq = await fw.read(rm.IRQ_STATUS)
+            status = await fw.read(rm.CT_STATUS)
+            env.log.info(f"{where}: open {'refused' if op.err else 'done'}, grant "
+                         f"{'rejected' if rejected else 'accepted'}, CT_STATUS {status:#x}")
+            if landed < 0:
+                kept = expect(not op.err and refused == 0 and not irq & rm.IRQ_CT_REFUSED,
+                              f"{where}: the open was refused with no use on the slot")
+                expect(rejected == 1 and irq & rm.IRQ_REJECT,
+                       f"{where}: the grant was not rejected (CNT_REJECT rose by {rejected})")
+                expect(status & (4 << slot) and not status & (1 << slot),
+                       f"{where}: CT_STATUS {status:#x}, the slot should be open and invalid")
+            else:
+                kept = expect(op.err and refused == 1 and irq & rm.IRQ_CT_REFUSED,
+                              f"{where}: the open was not refused (CNT_CT_REFUSED rose by {refused})")
+                expect(rejected == 0 and not irq & rm.IRQ_REJECT,
+                       f"{where}: the grant was rejected (CNT_REJECT rose by {rejected})")
+                valid = status & (1 << slot) and not status & (4 << slot)
+                expect(valid and rm.ct_uses(status, slot) == 1,
+                       f"{where}: CT_STATUS {status:#x}, the slot should stay valid with one use")
+            landed_at.setdefault(landed, onu)
+            onu += 1
+
+            if not op.err and not kept:
+                # The open went through where it must be refused. The model
+                # keeps the grant, which the block rejected, so the epoch is
+                # closed by a reset to keep later burst numbers in step.
+                while env.pma.next_word <= plan.last_word + 8:
+                    await env.cycles(50)
+                await env.cycles(300)
+                broken = env.epoch
+                await env.reset()
+                broken.complete = True
+                await env.sync(3, wait=False)
+                await load_first_code()
+                await env.synced()
+                current = 0
+            else:
+                # An open that went through leaves the slot invalid, so the
+                # load is finished with the other code for the next try.
+                checked = [(txn.onu, plan, code, not rejected)]
+                if not op.err:
+                    env.epoch.code_log.append((op.cycle, slot, None))
+                    current = 1 - current
+                    await fw.load_code(slot, code_pair[current], opened=True)
+                    await env.cycles(60)
+                    follow = env.burst(onu + 100, profile, code_pair[current], plan.txn.words, D64, window=4,
+                                       ebn0_db=4.5)
+                    checked.append((onu + 100, follow, code_pair[current], True))
+                await settle_grants(env)
+                await env.drain()
+                for number, burst, used, accepted in checked:
+                    recs = records_of(env, number)
+                    if not accepted:
+                        expect(not recs, f"{where}: {len(recs)} records for a rejected grant")
+                        continue
+                    expect(len(recs) == len(burst.image.codewords) and not any(rec.aborted for rec in recs)
+                           and all(rec.info_bits == used.k for rec in recs),
+                           f"{where}: records of onu {number} should carry the {used.k} information bits of "
+                           f"{used.name}: " + "; ".join(rec.brief() for rec in recs))
+            if landed == planned:
+                break
+            waits += landed - planned
+    missing = [offset for offset in (-1, 0, 1) if offset not in landed_at]
+    expect(not missing, f"stimulus: no open landed at {missing} cycles from the acceptance "
+                        f"(landed at {sorted(landed_at)})")
+    env.report(env.check() + failures)
