@@ -738,6 +738,13 @@ far above the record rate.
 ``FRAME_NEXT`` and the profile shadows accept any value, because a profile is
 checked when a grant uses it.
 
+The scheduler registers are not checked against each other. With ``SC_CAP``
+below ``SC_FLOOR`` the floor wins, so a codeword that does not converge stops
+after exactly ``SC_FLOOR`` iterations and nothing is taken from the pool. With
+``SC_SOFT_MARK`` above ``SC_HIGH_MARK`` the high-water mark acts first, and a
+decoder slot marked to stop ends at its next boundary even where the pool would
+grant it another iteration.
+
 Profiles
 ~~~~~~~~
 

@@ -45,6 +45,8 @@ CI_TESTS = [
     "test_sched_fairness",
     "test_sched_fairness_quantum",
     "test_sched_fairness_three_onus",
+    "test_sched_cap_below_floor",
+    "test_sched_soft_above_high",
     "test_code_reload_traffic",
     "test_high_water_no_overflow",
     "test_overflow_above_capacity",

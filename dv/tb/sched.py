@@ -140,7 +140,7 @@ def decoded(env, cap=None):
     """Every normal record of the current epoch with the model's convergence iteration up to cap."""
     from .tlm import Tlm
 
-    cap = env.epoch.cap if cap is None else cap
+    cap = env.epoch.limit if cap is None else cap
     records = {(r.burst, r.index): r for r in env.epoch.records if not r.aborted}
     out = []
     for p in Tlm(env.epoch).predict():

@@ -127,7 +127,7 @@ class Scoreboard:
         if p.cause == CAUSE_COLLISION and cwp.end_word >= p.collision_word:
             self.error(f"{where}: decoded record for a codeword cut by the collision: {rec.brief()}")
         code = p.code
-        floor, cap = log.floor, log.cap
+        floor, cap = log.floor, log.limit
 
         if rec.info_bits != cwp.info_bits:
             self.error(f"{where}: info_bits {rec.info_bits}, expected {cwp.info_bits}")

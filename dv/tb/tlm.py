@@ -65,6 +65,11 @@ class EpochLog:
     sync_cycle: int = None
     sync_scan: int = 0
 
+    @property
+    def limit(self):
+        """Most iterations a codeword can get. A cap below the floor leaves the floor in force."""
+        return max(self.floor, self.cap)
+
 
 @dataclass
 class CodewordPrediction:

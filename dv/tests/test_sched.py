@@ -372,3 +372,95 @@ async def test_sched_fairness_three_onus(dut):
     failures = await contest(env, code, [(80, [RANDOM_LLRS]), (81, [RANDOM_LLRS]), (82, [RANDOM_LLRS])],
                              credit=400)
     await finish(env, failures)
+
+
+@cocotb.test()
+async def test_sched_cap_below_floor(dut):
+    """SC_CAP below SC_FLOOR is accepted and the floor wins: no codeword passes the floor, and no pool is spent."""
+    code = codes.r81(min(32, ZMAX))
+    env = await bring_up(dut, "test_sched_cap_below_floor", code, rate=codeword_rate(code.n))
+    floor, cap, credit = 10, 4, 22
+    await env.fw.set_scheduler(credit=credit, pool_max=AMPLE_POOL)
+    await env.fw.set_budget(floor=floor, cap=cap)
+    failures = []
+    for name, addr, want in (("SC_FLOOR", rm.SC_FLOOR, floor), ("SC_CAP", rm.SC_CAP, cap)):
+        got = await env.fw.read(addr)
+        if got != want:
+            failures.append(f"{name} reads {got} after a write of {want}")
+
+    # Codewords that do not converge ask for more at the floor, with the pool
+    # holding plenty, and must stop there.
+    bursts = mixed_bursts([6, 10], [15, 24, 33])
+    await send(env, code, bursts, in_flight=2)
+    seen = check_counts(env, lambda d: d.converges if d.converges and d.converges <= floor else floor,
+                        failures, "cap below the floor")
+    expect_stuck(seen, bursts, failures)
+
+    # The pool gains a credit per codeword and the unused floor of every early convergence, and loses nothing.
+    want = credit * len(seen) + sum(16 * (floor - d.record.iters) for d in seen
+                                    if not d.record.failed and d.record.iters < floor)
+    level = await env.fw.read(rm.SC_POOL_LEVEL)
+    if level != min(want, AMPLE_POOL):
+        failures.append(f"SC_POOL_LEVEL reads {level} after {len(seen)} codewords, expected {want}")
+    stopped = sum(1 for d in seen if d.record.failed and d.record.iters == floor)
+    env.log.info(f"cap {cap} below floor {floor}: {stopped} of {len(seen)} codewords stopped at the floor, "
+                 f"SC_POOL_LEVEL {level}")
+    await finish(env, failures)
+
+
+@cocotb.test()
+async def test_sched_soft_above_high(dut):
+    """SC_SOFT_MARK above SC_HIGH_MARK: a codeword past the floor is stopped by the high-water mark.
+
+    A lone codeword that never converges takes pool iterations past the
+    floor, because the ingest level stays below the soft mark. A second burst
+    then lifts the level to the high-water mark, and the lone codeword must
+    stop at its next boundary although the soft mark, the pool and the cap
+    would let it go on.
+    """
+    code = codes.r81(min(32, ZMAX))
+    env = await bring_up(dut, "test_sched_soft_above_high", code, rate=codeword_rate(code.n),
+                         ready_prob=1.0, stall_prob=0.0, allow_forced_stop=True)
+    floor, cap = 8, 63
+    await env.fw.set_scheduler(credit=AMPLE_CREDIT, pool_max=AMPLE_POOL, soft_mark=15, high_mark=1)
+    await env.fw.set_budget(cap=cap)
+    failures = []
+    for name, addr, want in (("SC_SOFT_MARK", rm.SC_SOFT_MARK, 15), ("SC_HIGH_MARK", rm.SC_HIGH_MARK, 1)):
+        got = await env.fw.read(addr)
+        if got != want:
+            failures.append(f"{name} reads {got} after a write of {want}")
+
+    lone = env.burst(44, 0, code, burst_words(code, 1), D64, window=4, codeword_ebn0=[NOISY])
+    while env.pma.next_word <= lone.last_word:
+        await env.cycles(20)
+    lone_end = env.epoch.word_cycle[lone.last_word]
+
+    # About twelve iterations past the floor later, one clean codeword arrives.
+    iteration = 4 * code.m_b
+    while env.engine.cycle < lone_end + (floor + 12) * iteration - 200:
+        await env.cycles(20)
+    second = env.burst(45, 0, code, burst_words(code, 1), D64, window=4, codeword_ebn0=[CLEAN])
+    while env.mac.pending():
+        await env.cycles(20)
+    await env.drain()
+
+    first_payload = env.epoch.word_cycle[second.lock // LANES]
+    recs = [d.record for d in decoded(env) if d.onu == 44]
+    if len(recs) != 1:
+        failures.append(f"{len(recs)} records of the lone codeword")
+    else:
+        rec = recs[0]
+        env.log.info(f"lone codeword: {rec.brief()}, record at cycle {rec.cycle}, second burst's payload "
+                     f"from cycle {first_payload}")
+        if rec.cycle < first_payload:
+            failures.append(f"stimulus: the lone codeword ended at cycle {rec.cycle}, before the second "
+                            f"burst arrived at {first_payload}: {rec.brief()}")
+        elif rec.iters <= floor:
+            failures.append(f"the lone codeword got no iteration past the floor with the level below the "
+                            f"soft mark: {rec.brief()}")
+        # One boundary after the mark, then the drain, unload and 14 beats to a sink that is always ready.
+        limit = first_payload + iteration + 250
+        if rec.iters >= cap or rec.cycle > limit:
+            failures.append(f"the lone codeword went on past the high-water mark: {rec.brief()}, record at "
+                            f"cycle {rec.cycle}, expected by cycle {limit}")
+    await finish(env, failures)
