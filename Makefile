@@ -73,6 +73,9 @@ test-dc: $(VENV_STAMP)
 test-sc: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests sc_unit --seed $(SEED) --jobs $(JOBS)
 
+test-rg: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --tests "rg_unit rg_cnt_proof" --seed $(SEED) --jobs $(JOBS)
+
 accuracy: $(VENV_STAMP)
 	$(VENV)/bin/python dv/model/accuracy.py --z 256 --words 20000
 
@@ -151,7 +154,7 @@ syn_zmax = $(word 2,$(subst -, ,$*))
 syn_netlist = $(call SYN_RESULTS,$(1),$(2))/1_2_yosys.v
 syn_stale = test $(1) -nt $(call syn_netlist,$(2),$(3)) ||
 
-.PHONY: test-co test-dc test-sc accuracy delineation mutants synth synth-units syn-flow-home
+.PHONY: test-co test-dc test-sc test-rg accuracy delineation mutants synth synth-units syn-flow-home
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \

@@ -20,7 +20,7 @@ ROOT = Path(__file__).resolve().parents[1]
 DV = ROOT / "dv"
 RTL = ROOT / "rtl"
 sys.path[:0] = [str(DV / "model"), str(DV), str(DV / "tests"), str(DV / "units" / "co"),
-                str(DV / "units" / "dc"), str(DV / "units" / "sc")]
+                str(DV / "units" / "dc"), str(DV / "units" / "sc"), str(DV / "units" / "rg")]
 
 from known_issues import KNOWN_ISSUES  # noqa: E402
 
@@ -74,6 +74,8 @@ CI_TESTS = [
     "dc_turnaround",
     "dc_turnaround_decided",
     "sc_unit",
+    "rg_unit",
+    "rg_cnt_proof",
     "model_tests",
 ]
 
@@ -634,6 +636,19 @@ def run_sc(args, plusargs, ctx):
     return [("sc_unit", ok, msg)]
 
 
+def run_rg(names, args, plusargs, ctx):
+    import run_rg
+
+    found = []
+    if "rg_unit" in names:
+        ok, msg = run_rg.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
+        found.append(("rg_unit", ok, msg))
+    if "rg_cnt_proof" in names:
+        ok, msg = run_rg.prove_counter(ROOT)
+        found.append(("rg_cnt_proof", ok, msg))
+    return found
+
+
 def main():
     args = parse_args()
     names = [n for n in re.split(r"[,\s]+", args.tests) if n] or list(CI_TESTS)
@@ -653,6 +668,8 @@ def main():
         groups.append(lambda: run_dc(names, args, plusargs, ctx))
     if "sc_unit" in names:
         groups.append(lambda: run_sc(args, plusargs, ctx))
+    if {"rg_unit", "rg_cnt_proof"} & set(names):
+        groups.append(lambda: run_rg(names, args, plusargs, ctx))
     if "model_tests" in names:
         groups.append(run_model_tests)
 

@@ -944,8 +944,8 @@ async def test_onu_counters(dut):
         await compare_statistics(env, model, onus, expect, f"after clearing {kind} {index}")
 
     # Counters are 32 bits and a write clears them whatever the data, so
-    # saturation cannot be reached or preloaded from the ports and is not
-    # checked here.
+    # saturation cannot be reached or preloaded from the ports here. The
+    # registers unit tests and the counter proof check it (make test-rg).
     await traffic(2)
     await compare_statistics(env, model, onus, expect, "after the second traffic")
     untouched = [u for u in range(256) if u not in onus]
