@@ -275,6 +275,14 @@ def header_mismatches(header, kinds, spec):
         expect(header.get("NH_" + name) == value, f"NH_{name} = {header.get('NH_' + name)}, "
                                                     f"testbench encoder gives {value:#x}")
     regmap_used |= {"search_word", "cut_word", "mode_word", "ct_cmd", "CT_OPEN", "CT_COMMIT", "CT_WRITE_ROW"}
+
+    # testbench decoder of the code slot uses
+    for slot in (0, 1):
+        mask = header.get(f"NH_CT_STATUS_USES{slot}_MASK", 0)
+        other = header.get(f"NH_CT_STATUS_USES{1 - slot}_MASK", 0)
+        expect(rm.ct_uses(mask, slot) == 0xFF and rm.ct_uses(other, slot) == 0,
+               f"ct_uses of slot {slot} against NH_CT_STATUS_USES{slot}_MASK {mask:#x}")
+    regmap_used.add("ct_uses")
     expect(rm.BURST_TABLE == 128, "regmap BURST_TABLE")
     regmap_used.add("BURST_TABLE")
 
