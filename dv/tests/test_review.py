@@ -1172,7 +1172,7 @@ async def test_open_at_acceptance(dut):
             rejected = await fw.read(rm.CNT_REJECT) - rejected_before
             irq = await fw.read(rm.IRQ_STATUS)
             status = await fw.read(rm.CT_STATUS)
-            env.log.info(f"{where}: open {'refused' if op.err else 'done'}, grant "
+            env.log.info(f"{where}: open {'refused' if op.err else 'done'} after {op.waits} wait states, grant "
                          f"{'rejected' if rejected else 'accepted'}, CT_STATUS {status:#x}")
             if landed < 0:
                 kept = expect(not op.err and refused == 0 and not irq & rm.IRQ_CT_REFUSED,
