@@ -784,8 +784,11 @@ of ``IRQ_STATUS``. A ``CT_CMD`` write with command 0 is an out-of-range write:
 it sets ``pslverr`` and is not counted. Writes to ``CT_CMD`` take one or
 more wait states.
 
-A grant accepted in the same cycle as an open command of its code slot takes
-its use first, so the open is refused. A profile that names an invalid code slot
+A ``CT_CMD`` command is decided two cycles before its APB write completes, and
+the slot's new state holds from the next cycle. A grant accepted in the
+decision cycle or earlier takes its use first, so an open of its code slot is
+refused. A grant accepted one cycle before the write completes, or later, finds
+the slot open and is rejected. A profile that names an invalid code slot
 makes its grants be rejected.
 
 Meeting requests

@@ -7,8 +7,4 @@ KNOWN_ISSUES = {
     "dc_turnaround_decided": "decoder slot turnaround is 24 cycles (102 cycles per floor codeword) against the "
                              "planned 20 (101) when the stop is decided at the last boundary, because the load "
                              "command follows the stop decision. nh_sc does not announce last iterations yet",
-    "test_open_at_acceptance": "a code slot open whose APB write completes in the acceptance cycle of a grant "
-                               "that names the slot, or one cycle later, goes through and the grant is rejected "
-                               "for an invalid slot. The specification gives the grant its use first, so the "
-                               "open must be refused and the burst decoded. An open two cycles later is refused",
 }

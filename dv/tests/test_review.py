@@ -1121,9 +1121,10 @@ async def open_meets_acceptance(env, hook, slot, profile, code, offset, waits, o
 
 @cocotb.test()
 async def test_open_at_acceptance(dut):
-    """A code slot open that completes before, in or after the acceptance cycle of a grant that names the slot.
+    """A code slot open decided before, in or after the acceptance cycle of a grant that names the slot.
 
-    An open before the acceptance succeeds and the grant is rejected for its
+    The open is decided CT_CMD_LEAD cycles before its write completes. An open
+    decided before the acceptance succeeds and the grant is rejected for its
     invalid slot. From the acceptance cycle on the grant holds a use, so the
     open is refused and the burst decodes with the code it was accepted with.
     """
@@ -1150,7 +1151,7 @@ async def test_open_at_acceptance(dut):
     current = 0
     landed_at = {}
     onu = 100
-    for planned in (-2, -1, 0, 1, 2):
+    for planned in (0, 1, 2, 3, 4):
         for _ in range(3):
             # the slot must be valid and without a use before every try
             status = await fw.read(rm.CT_STATUS)
@@ -1174,7 +1175,7 @@ async def test_open_at_acceptance(dut):
             status = await fw.read(rm.CT_STATUS)
             env.log.info(f"{where}: open {'refused' if op.err else 'done'} after {op.waits} wait states, grant "
                          f"{'rejected' if rejected else 'accepted'}, CT_STATUS {status:#x}")
-            if landed < 0:
+            if landed < rm.CT_CMD_LEAD:
                 kept = expect(not op.err and refused == 0 and not irq & rm.IRQ_CT_REFUSED,
                               f"{where}: the open was refused with no use on the slot")
                 expect(rejected == 1 and irq & rm.IRQ_REJECT,
@@ -1211,7 +1212,7 @@ async def test_open_at_acceptance(dut):
                 # load is finished with the other code for the next try.
                 checked = [(txn.onu, plan, code, not rejected)]
                 if not op.err:
-                    env.epoch.code_log.append((op.cycle, slot, None))
+                    env.epoch.code_log.append((op.cycle - rm.CT_CMD_LEAD, slot, None))
                     current = 1 - current
                     await fw.load_code(slot, code_pair[current], opened=True)
                     await env.cycles(60)
@@ -1232,7 +1233,7 @@ async def test_open_at_acceptance(dut):
             if landed == planned:
                 break
             waits += landed - planned
-    missing = [offset for offset in (-1, 0, 1) if offset not in landed_at]
+    missing = [offset for offset in (1, 2, 3) if offset not in landed_at]
     expect(not missing, f"stimulus: no open landed at {missing} cycles from the acceptance "
                         f"(landed at {sorted(landed_at)})")
     env.report(env.check() + failures)
