@@ -204,8 +204,8 @@ after that iteration whatever its outcome, reports no boundary for it and
 offers the slot before the iteration has written back (see Decoder slots), so
 the scheduler counts the slot as stopping from the announcement on. A
 scheduler announces only an iteration after which it would grant no other,
-for example one that reaches ``SC_CAP``. ``nh_sc`` does not drive the signal
-yet, and ``nh_top`` ties it to 0.
+for example one that reaches ``SC_CAP``. ``nh_sc`` announces every refused
+grant in this way (see Iteration scheduler).
 
 The decoder fetches the row of the slot whose turn it is with ``dc_ct_rd_*``
 and receives ``ct_dc_row_en`` and ``ct_dc_row_shift`` ``CT_RD_LAT`` (1) cycle
@@ -544,22 +544,55 @@ The figures come from ``test_slot_turnaround`` and
 (``make test TESTS=dc_turnaround`` and ``make test
 TESTS=dc_turnaround_decided``) at ``ZMAX=64``. ``ZMAX=16`` and ``ZMAX=256``
 were not run with this timing. The 12-row code spans 16 RAM words at every
-``ZMAX``, so the timing above does not depend on it. ``nh_sc`` does not
-announce last iterations yet, so at the top level every stop is decided at the
-boundary.
+``ZMAX``, so the timing above does not depend on it. At the top level
+``nh_sc`` announces the last iteration of every codeword that runs to the
+floor, to the cap or to a refused grant. Converged codewords and forced stops
+are still decided at the boundary.
 
 Iteration scheduler
 -------------------
 
 Every codeword gets ``SC_FLOOR`` iterations unless it converges first or the
-high-water mark stops it. Past the floor, each further iteration is granted at
-the boundary when all of these hold: the pool holds at least one iteration
-(16), the ingest level is below ``SC_SOFT_MARK``, the count is below
-``SC_CAP``, and the codeword's ONU wins the deficit round robin among the ONUs
-of the slots that are asking. A grant takes 16 from the pool. The pool gains
-``SC_POOL_CREDIT`` per admitted codeword and ``16 * (SC_FLOOR - i)`` for a
-codeword that converges at iteration ``i`` below the floor, and saturates at
-``SC_POOL_MAX``.
+high-water mark stops it. Iterations past the floor are granted one boundary
+ahead, so that the decoder hears of a codeword's last iteration while that
+iteration still runs and can load the next codeword early (see Decoder slots).
+At the boundary after iteration ``i`` with ``i + 1 >= SC_FLOOR``, iteration
+``i + 1`` runs because it is within the floor or was granted at the boundary
+before, and the scheduler decides at once whether the codeword gets iteration
+``i + 2``. It grants it when all of these hold in the boundary cycle:
+
+* the pool holds at least one iteration (16),
+* the ingest level is below ``SC_SOFT_MARK``,
+* ``i + 1`` is below ``SC_CAP``,
+* the codeword's ONU wins the deficit round robin among the ONUs of the slots
+  that are asking.
+
+A grant takes 16 from the pool in that cycle. Without a grant the answer is
+continue with ``sc_dc_dec_last`` set, and the codeword ends after iteration
+``i + 1``. For example, with a floor of 8 and a cap of 10, a codeword that
+never converges gets continue and a grant of iteration 9 at boundary 7,
+continue and a grant of iteration 10 at boundary 8, and continue with
+``sc_dc_dec_last`` at boundary 9, because iteration 10 reaches the cap. It
+ends after 10 iterations, as it would if every decision were taken at the last
+possible boundary, and its slot turns around in 20 cycles instead of 24.
+
+A granted iteration can still go unused. The codeword may converge at the
+boundary before it, the high-water mark may stop it there, ``SC_CAP`` may have
+been lowered under it, or its burst may be aborted. In each case the 16 go back
+to the pool in the cycle after the scheduler sees the slot stop, which is the
+cycle after the boundary or after the tag shows aborted. A tag can be aborted
+in all four slots at once, so up to 64 can come back together. The pool also
+gains ``SC_POOL_CREDIT`` per admitted codeword and ``16 * (SC_FLOOR - i)`` for a
+codeword that converges at iteration ``i`` below the floor. Every gain
+saturates at ``SC_POOL_MAX``. A grant needs 16 in the pool and at most one
+grant is made per cycle, so the pool never goes below zero.
+
+A boundary at which the next iteration is neither within the floor nor granted
+ahead is decided late. The scheduler then grants or refuses iteration ``i + 1``
+itself under the same four conditions (with ``i`` below ``SC_CAP``), stops the
+codeword on a refusal and announces nothing. With ``SC_FLOOR`` at 1 every
+boundary is decided this way, because no boundary comes before the first
+iteration. A floor lowered under a running codeword causes one late boundary.
 
 Forced stops work by marking decoder slots. In every cycle in which the net
 level is at or above ``SC_HIGH_MARK``, the scheduler marks one more slot, the
@@ -572,7 +605,10 @@ of these frees an ingest slot within one iteration, the drain and a load, so a
 codeword that lifts the level to the mark marks exactly one slot, and a level
 that keeps rising marks one slot per codeword. Without the correction, a second
 and third clean codeword would be stopped during the 20 cycles in which the
-first stop has not yet lowered the level.
+first stop has not yet lowered the level. A slot whose last iteration has been
+announced counts as stopping from the announcement on and is never marked,
+because it reports no further boundary and its slot is offered at the end of
+that iteration.
 
 The mark stays with its slot until the boundary. Choosing the victim afresh in
 every cycle and stopping it only when its boundary comes does not hold the
@@ -582,31 +618,37 @@ away from its next boundary. With that rule, ``test_high_water_no_overflow``
 saw 79 of 90 boundaries of unconverged codewords continue while the level was
 at the mark, and ingest overflowed.
 
-The deficit round robin keeps, for each ONU with a slot past the floor, a
-deficit in iterations. A request wins if its ONU's deficit is above 0, or if
+The deficit round robin keeps a deficit in iterations for each ONU with an
+asking slot. A slot asks at every boundary with ``i + 1 >= SC_FLOOR`` and
+counts as asking from its first such boundary until it stops or its last
+iteration is announced. A request wins if its ONU's deficit is above 0, or if
 no other asking ONU has any deficit left, in which case all of them are first
 refilled by ``SC_QUANTUM``. The first request of an ONU that has no deficit
 entry also starts a new round: it wins, takes ``SC_QUANTUM`` and every other
 asking ONU is refilled to ``SC_QUANTUM``, so a newcomer never stops a codeword
-of an ONU that was already asking. A grant takes 1 from the deficit, and an ONU's
-deficit is dropped once it has no slot past the floor. A refused request stops
-its codeword at that boundary. The soft and high marks use the
-ingest level of the previous cycle. A slot counts as loading for 20 cycles
-after its load command.
+of an ONU that was already asking. A grant takes 1 from the deficit, and an
+ONU's deficit is dropped once it has no asking slot. A grant whose credit goes
+back to the pool is not given back to the deficit. A refused request announces
+its codeword's last iteration, or stops the codeword when the boundary is
+decided late. The soft and high marks use the ingest level of the previous
+cycle. A slot counts as loading for 20 cycles after its load command.
 
-With stops decided at the boundary, as ``nh_sc`` makes them, the decoder
-delivers one floor codeword per 102 cycles at the 12-row code and ``ZMAX=256``
-(four slots of 8 iterations of 48 cycles plus 24 cycles of turnaround, against
-101 and 20 in the plan), and one codeword per 18 cycles at one iteration each.
-A scheduler that announces the last iteration at the boundary before it
-(``sc_dc_dec_last``) would get one per 101 cycles, but ``nh_sc`` does not
-announce it yet and the top ties the input low. The rate up to which forced
-stops keep ingest from overflowing, and the reason, are given under Iteration
-budget in the interface specification.
+With the last iteration announced, the decoder delivers one floor codeword per
+101 cycles at the 12-row code and ``ZMAX=256`` (four slots of 8 iterations of
+48 cycles plus 20 cycles of turnaround, as in the plan). A codeword stopped at
+its boundary, because it converged or was forced, costs a turnaround of 24
+cycles, and the decoder takes at most one codeword every 18 cycles at one
+iteration each. The rate up to which forced stops keep ingest from
+overflowing, and the reason, are given under Iteration budget in the interface
+specification.
 
-The mark decision reads the ingest level and head, the slot states and the
-registered iteration counts, and its result is registered. Its path is a sum of
-eight bits, a compare and a four-way maximum of 6-bit counts.
+The boundary answer is computed in the boundary cycle from the slot's
+registered state, the pool, the registered soft-mark flag and the round robin,
+and registered, so it leaves exactly one cycle after ``dc_sc_bnd_valid``. The
+returned credit is counted from registered slot state and added to the pool in
+the next cycle. The mark decision reads the ingest level and head, the slot
+states and the registered iteration counts, and its result is registered. Its
+path is a sum of eight bits, a compare and a four-way maximum of 6-bit counts.
 
 Reorder and delivery
 --------------------

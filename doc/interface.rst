@@ -350,10 +350,25 @@ whose count ends below ``SC_FLOOR`` without converging was stopped by the
 high-water mark. Iteration counts of converged codewords are exact, and the
 payload of any codeword is the fixed-point result for its reported count.
 
+An iteration past the floor is granted one boundary early, at the boundary at
+which the iteration before it starts, and ``SC_POOL_LEVEL`` falls by 16 then.
+The conditions are those of that earlier boundary. For example, with the
+default floor, iteration 9 is granted at boundary 7 against the ingest level
+and pool of that moment. A codeword that then does not run the granted
+iteration, because it converges, is stopped by the high-water mark or by a
+lowered ``SC_CAP``, or is aborted, gives the 16 back. ``SC_POOL_LEVEL`` is
+never below zero and never above ``SC_POOL_MAX``. While no gain meets the
+maximum, the level of an idle block is the credits and returned floors less 16
+for every iteration past the floor that was run. With ``SC_FLOOR`` at 1 no
+boundary comes early enough, so every grant is made at the boundary just
+before its iteration.
+
 With ``SC_QUANTUM`` at 1, when the codewords of two ONUs reach the floor within
-one iteration of each other, the iterations past the floor granted to the two
-ONUs differ by at most one more than the larger number of those codewords that
-either ONU has.
+one iteration of each other, the grants made to the two ONUs differ by at most
+one more than the larger number of those codewords that either ONU has. A
+grant that a converging codeword gives back still counts, because the round
+robin has charged it. For codewords that do not converge the grants are the
+iterations past the floor.
 
 Decoder capacity
 ~~~~~~~~~~~~~~~~
@@ -362,17 +377,23 @@ Decoding costs the same for every codeword, whatever the number of bits it
 carries. One iteration of a code with ``M_b`` block rows takes ``4 * M_b``
 cycles of its decoder slot, because the four slots take turns cycle by cycle,
 and a slot loses a turnaround of ``T`` cycles between codewords for the drain
-and the next load. With all four slots busy, the decoder finishes one codeword
-of ``i`` iterations every ``(i * 4 * M_b + T) / 4`` cycles.
+and the next load. ``T`` is 20 cycles for a codeword whose last iteration the
+scheduler announced (one that runs to the floor, to the cap or to a refused
+grant) and 24 for one that stops at a boundary (converged or forced). With all
+four slots busy, the decoder finishes one codeword of ``i`` iterations every
+``(i * 4 * M_b + T) / 4`` cycles.
 
-.. list-table:: Decoder capacity on the 12-row code (``T = 24``)
+.. list-table:: Decoder capacity on the 12-row code
    :header-rows: 1
 
    * - Iterations per codeword
+     - ``T``
      - One codeword every
-   * - 8 (the default floor)
-     - 102 cycles
-   * - 1
+   * - 8 (the default floor), last iteration announced
+     - 20
+     - 101 cycles
+   * - 1, forced stop
+     - 24
      - 18 cycles
 
 At 50 Gb/s a full codeword of the 12-row code at ``Z = 256`` arrives every 118

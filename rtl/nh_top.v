@@ -151,6 +151,7 @@ module nh_top #(
   wire sc_dc_dec_valid;
   wire [DSLOT_W-1:0] sc_dc_dec_dslot;
   wire sc_dc_dec_stop;
+  wire sc_dc_dec_last;
   wire sc_ro_alloc_valid;
   wire [CWD_W-1:0] sc_ro_alloc_cwd;
   wire [CWPAGE_W:0] sc_ro_alloc_pages;
@@ -342,6 +343,7 @@ module nh_top #(
       .sc_dc_dec_valid  (sc_dc_dec_valid),
       .sc_dc_dec_dslot  (sc_dc_dec_dslot),
       .sc_dc_dec_stop   (sc_dc_dec_stop),
+      .sc_dc_dec_last   (sc_dc_dec_last),
       .ro_sc_desc_avail (ro_sc_desc_avail),
       .ro_sc_next_desc  (ro_sc_next_desc),
       .ro_sc_pages_free (ro_sc_pages_free),
@@ -376,7 +378,7 @@ module nh_top #(
       .sc_dc_dec_valid     (sc_dc_dec_valid),
       .sc_dc_dec_dslot     (sc_dc_dec_dslot),
       .sc_dc_dec_stop      (sc_dc_dec_stop),
-      .sc_dc_dec_last      (1'b0),
+      .sc_dc_dec_last      (sc_dc_dec_last),
       .gs_tag_aborted      (gs_tag_aborted),
       .dc_ig_rd_valid      (dc_ig_rd_valid),
       .dc_ig_rd_slot       (dc_ig_rd_slot),

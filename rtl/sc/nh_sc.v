@@ -2,7 +2,9 @@
 // reorder has a descriptor and the pages, and answers every iteration boundary
 // one cycle later with continue or stop: the floor first, then extra
 // iterations granted from the shared pool by deficit round robin over ONUs,
-// and forced stops while the ingest level is at the high-water mark.
+// and forced stops while the ingest level is at the high-water mark. Grants
+// are made one boundary ahead, so a codeword that will get no further
+// iteration has its last one announced to the decoder.
 module nh_sc #(
     parameter ZMAX = 64
 ) (
@@ -27,6 +29,7 @@ module nh_sc #(
     sc_dc_dec_valid,
     sc_dc_dec_dslot,
     sc_dc_dec_stop,
+    sc_dc_dec_last,
     ro_sc_desc_avail,
     ro_sc_next_desc,
     ro_sc_pages_free,
@@ -82,6 +85,7 @@ module nh_sc #(
   output wire sc_dc_dec_valid;
   output wire [DSLOT_W-1:0] sc_dc_dec_dslot;
   output wire sc_dc_dec_stop;
+  output wire sc_dc_dec_last;
   input wire ro_sc_desc_avail;
   input wire [DESC_W-1:0] ro_sc_next_desc;
   input wire [PCNT_W-1:0] ro_sc_pages_free;
@@ -104,6 +108,8 @@ module nh_sc #(
   reg [ITER_W-1:0] slot_iters_q[0:DEC_SLOTS-1];
   reg [ONU_W-1:0] slot_onu_q[0:DEC_SLOTS-1];
   reg [TAG_W-1:0] slot_tag_q[0:DEC_SLOTS-1];
+  reg [DEC_SLOTS-1:0] slot_asked_q;
+  reg [DEC_SLOTS-1:0] slot_ahead_q;
 
   // admission
   // The decision is registered and the command goes out in the next cycle,
@@ -231,30 +237,46 @@ module nh_sc #(
   end
 
   // boundary decision
+  // At boundary i the scheduler decides whether iteration i + 1 runs and,
+  // from the floor's last iteration on, already whether i + 2 would. A slot
+  // whose iteration i + 1 was neither in the floor nor granted ahead (a floor
+  // of 1, or one lowered under a running codeword) is granted late, as a
+  // decision for i + 1 alone.
   reg [POOL_W-1:0] pool_q;
 
   wire [DSLOT_W-1:0] bnd_slot = dc_sc_bnd_dslot;
   wire bnd_stopping = (slot_state_q[bnd_slot] == SLOT_STOP);
   wire bnd_forced = slot_marked_q[bnd_slot];
+  wire bnd_ahead = slot_ahead_q[bnd_slot];
+  wire [ITER_W:0] bnd_next = {1'b0, dc_sc_bnd_iters} + 1'b1;
   wire bnd_floor = dc_sc_bnd_iters < rg_sc_floor;
-  wire bnd_extra_ok = (dc_sc_bnd_iters < rg_sc_cap) && (pool_q >= ONE_ITER) && soft_ok_q;
+  wire bnd_ask = bnd_next >= {1'b0, rg_sc_floor};
+  wire bnd_late = !bnd_floor && !bnd_ahead;
+  wire bnd_cap_ok = dc_sc_bnd_iters < rg_sc_cap;
+  wire bnd_next_cap_ok = bnd_next < {1'b0, rg_sc_cap};
+  wire bnd_extra_ok = (pool_q >= ONE_ITER) && soft_ok_q;
   wire drr_win;
 
-  wire bnd_stop = dc_sc_bnd_clean || bnd_stopping || bnd_forced ||
-                  (!bnd_floor && !(bnd_extra_ok && drr_win));
-  wire bnd_grant = dc_sc_bnd_valid && !bnd_stop && !bnd_floor;
+  wire bnd_continue = bnd_floor || (bnd_cap_ok && (bnd_ahead || (bnd_extra_ok && drr_win)));
+  wire bnd_stop = dc_sc_bnd_clean || bnd_stopping || bnd_forced || !bnd_continue;
+  wire bnd_grant_ahead = !bnd_late && bnd_ask && bnd_next_cap_ok && bnd_extra_ok && drr_win;
+  wire bnd_grant = dc_sc_bnd_valid && !bnd_stop && (bnd_late || bnd_grant_ahead);
+  wire bnd_last = !bnd_stop && !bnd_late && bnd_ask && !bnd_grant_ahead;
 
   reg dec_valid_q;
   reg [DSLOT_W-1:0] dec_dslot_q;
   reg dec_stop_q;
+  reg dec_last_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_valid_q <= 1'b0;
       dec_dslot_q <= {DSLOT_W{1'b0}};
       dec_stop_q  <= 1'b0;
+      dec_last_q  <= 1'b0;
     end else begin
       dec_valid_q <= dc_sc_bnd_valid;
+      dec_last_q  <= dc_sc_bnd_valid && bnd_last;
       if (dc_sc_bnd_valid) begin
         dec_dslot_q <= bnd_slot;
         dec_stop_q  <= bnd_stop;
@@ -265,8 +287,9 @@ module nh_sc #(
   assign sc_dc_dec_valid = dec_valid_q;
   assign sc_dc_dec_dslot = dec_dslot_q;
   assign sc_dc_dec_stop  = dec_stop_q;
+  assign sc_dc_dec_last  = dec_last_q;
 
-  // deficit round robin among slots past the floor
+  // deficit round robin among slots that have asked for a grant
   reg [DEC_SLOTS-1:0] slot_pending;
   wire [DEC_SLOTS*ONU_W-1:0] slot_onus;
 
@@ -276,7 +299,7 @@ module nh_sc #(
       assign slot_onus[g*ONU_W+:ONU_W] = slot_onu_q[g];
 
       always @(*) begin
-        slot_pending[g] = slot_running[g] && (slot_iters_q[g] >= rg_sc_floor);
+        slot_pending[g] = slot_running[g] && slot_asked_q[g];
       end
     end
   endgenerate
@@ -289,18 +312,34 @@ module nh_sc #(
       .rg_sc_quantum(rg_sc_quantum),
       .slot_pending (slot_pending),
       .slot_onus    (slot_onus),
-      .req_valid    (dc_sc_bnd_valid && !bnd_floor),
+      .req_valid    (dc_sc_bnd_valid && bnd_ask),
       .req_onu      (slot_onu_q[bnd_slot]),
       .req_win      (drr_win),
       .req_grant    (bnd_grant)
   );
 
   // pool, in sixteenths of an iteration
+  // An iteration granted ahead that its codeword does not run goes back one
+  // cycle after the slot stops, whether at a boundary or by an abort. A tag
+  // can be aborted in every slot at once, so up to four come back together.
+  reg [DEC_SLOTS-1:0] slot_refund;
+  reg [2:0] refund_count;
+  integer r;
+
+  always @(*) begin
+    refund_count = 3'd0;
+    for (r = 0; r < DEC_SLOTS; r = r + 1) begin
+      slot_refund[r] = slot_ahead_q[r] && (slot_state_q[r] == SLOT_STOP);
+      refund_count   = refund_count + {2'b00, slot_refund[r]};
+    end
+  end
+
   wire [POOL_W-1:0] pool_admit = admit_go ? {{(POOL_W - 12) {1'b0}}, rg_sc_pool_credit} : {POOL_W{1'b0}};
   wire [ITER_W-1:0] unused_floor = rg_sc_floor - dc_sc_bnd_iters;
   wire [POOL_W-1:0] pool_return = (dc_sc_bnd_valid && dc_sc_bnd_clean && bnd_floor) ?
       {{(POOL_W - ITER_W - 4) {1'b0}}, unused_floor, 4'b0000} : {POOL_W{1'b0}};
-  wire [POOL_W:0] pool_sum = {1'b0, pool_q} + {1'b0, pool_admit} + {1'b0, pool_return} -
+  wire [POOL_W:0] pool_refund = {{(POOL_W - 6) {1'b0}}, refund_count, 4'b0000};
+  wire [POOL_W:0] pool_sum = {1'b0, pool_q} + {1'b0, pool_admit} + {1'b0, pool_return} + pool_refund -
                              (bnd_grant ? ONE_ITER : 0);
   wire [POOL_W:0] pool_ceiling = {1'b0, rg_sc_pool_max};
 
@@ -325,6 +364,8 @@ module nh_sc #(
     if (!rst_n) begin
       slot_busy_seen_q <= {DEC_SLOTS{1'b0}};
       slot_marked_q <= {DEC_SLOTS{1'b0}};
+      slot_asked_q <= {DEC_SLOTS{1'b0}};
+      slot_ahead_q <= {DEC_SLOTS{1'b0}};
       for (k = 0; k < DEC_SLOTS; k = k + 1) begin
         slot_state_q[k] <= SLOT_FREE;
         slot_timer_q[k] <= {TIMER_W{1'b0}};
@@ -351,13 +392,19 @@ module nh_sc #(
           slot_marked_q[k] <= 1'b0;
         end
 
+        // An announced slot stops here for the marks, because it reports no
+        // further boundary.
         if (bnd_hot[k]) begin
           slot_iters_q[k] <= dc_sc_bnd_iters;
-          if (bnd_stop) begin
+          slot_asked_q[k] <= bnd_ask;
+          if (!bnd_stop) slot_ahead_q[k] <= bnd_grant_ahead;
+          if (bnd_stop || bnd_last) begin
             slot_state_q[k]  <= SLOT_STOP;
             slot_marked_q[k] <= 1'b0;
           end else if (slot_state_q[k] == SLOT_LOAD) slot_state_q[k] <= SLOT_RUN;
         end
+
+        if (slot_refund[k]) slot_ahead_q[k] <= 1'b0;
 
         if (slot_state_q[k] != SLOT_FREE && slot_busy_seen_q[k] && dc_sc_slot_free[k]) begin
           slot_state_q[k] <= SLOT_FREE;
@@ -370,6 +417,8 @@ module nh_sc #(
           slot_marked_q[k] <= 1'b0;
           slot_timer_q[k] <= {TIMER_W{1'b0}};
           slot_iters_q[k] <= {ITER_W{1'b0}};
+          slot_asked_q[k] <= 1'b0;
+          slot_ahead_q[k] <= 1'b0;
           slot_onu_q[k] <= ig_sc_head_cwd[CWD_ONU_LSB+:ONU_W];
           slot_tag_q[k] <= head_tag;
         end

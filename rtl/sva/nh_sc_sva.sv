@@ -17,11 +17,18 @@ module nh_sc_sva (
     input wire        sc_dc_dec_valid,
     input wire [ 1:0] sc_dc_dec_dslot,
     input wire        sc_dc_dec_stop,
+    input wire        sc_dc_dec_last,
     input wire [ 5:0] rg_sc_floor,
     input wire [ 5:0] rg_sc_cap,
     input wire [15:0] rg_sc_pool_max,
     input wire [15:0] sc_rg_pool_level,
     input wire        bnd_grant,
+    input wire        bnd_ask,
+    input wire        bnd_stop,
+    input wire        bnd_late,
+    input wire        bnd_next_cap_ok,
+    input wire        drr_win,
+    input wire [ 3:0] slot_ahead_q,
     input wire        bnd_forced,
     input wire        bnd_stopping,
     input wire        soft_ok_q,
@@ -76,9 +83,68 @@ module nh_sc_sva (
   assert property (dc_sc_bnd_valid && !dc_sc_bnd_clean && (dc_sc_bnd_iters < rg_sc_floor) &&
                    !bnd_forced && !bnd_stopping |=> !sc_dc_dec_stop);
 
+  granted_ahead_continues :
+  assert property (dc_sc_bnd_valid && !dc_sc_bnd_clean && slot_ahead_q[dc_sc_bnd_dslot] &&
+                   (dc_sc_bnd_iters < rg_sc_cap) && !bnd_forced && !bnd_stopping |=> !sc_dc_dec_stop);
+
   cap_stops :
   assert property (dc_sc_bnd_valid && (dc_sc_bnd_iters >= rg_sc_cap) &&
                    (dc_sc_bnd_iters >= rg_sc_floor) |=> sc_dc_dec_stop);
+
+  // announced last iteration
+  // An announced slot reports no further boundary and gets no further grant
+  // until its next load.
+  reg [3:0] last_due_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_due_q <= 4'd0;
+    end else begin
+      for (int m = 0; m < 4; m = m + 1) begin
+        if (sc_dc_load_valid && (sc_dc_load_dslot == m[1:0])) last_due_q[m] <= 1'b0;
+        else if (sc_dc_dec_valid && sc_dc_dec_last && (sc_dc_dec_dslot == m[1:0]))
+          last_due_q[m] <= 1'b1;
+      end
+    end
+  end
+
+  last_only_with_continue :
+  assert property (sc_dc_dec_last |-> sc_dc_dec_valid && !sc_dc_dec_stop);
+
+  last_only_past_floor :
+  assert property (sc_dc_dec_last |-> $past({1'b0, dc_sc_bnd_iters} + 7'd1 >= {1'b0, rg_sc_floor}));
+
+  last_only_without_grant :
+  assert property (sc_dc_dec_last |-> !$past(
+      bnd_grant
+  ) && ($past(
+      !bnd_next_cap_ok || (sc_rg_pool_level < 16'd16) || !soft_ok_q || !drr_win
+  )));
+
+  no_grant_after_last :
+  assert property (bnd_grant |-> !last_due_q[dc_sc_bnd_dslot]);
+
+  // An ahead decision that is refused must be announced, or the decoder
+  // loses the early load.
+  refusal_announced :
+  assert property (dc_sc_bnd_valid && !bnd_stop && !bnd_late && bnd_ask && !bnd_grant |=>
+                   sc_dc_dec_last);
+
+  // pool
+  // The pool falls only by one grant of 16 in a cycle, from at least 16, so it
+  // never goes below zero.
+  pool_falls_only_by_grant :
+  assert property ((sc_rg_pool_level < $past(
+      sc_rg_pool_level
+  )) |-> ($past(
+      bnd_grant
+  ) && (sc_rg_pool_level + 16'd16 >= $past(
+      sc_rg_pool_level
+  ))) || (rg_sc_pool_max != $past(
+      rg_sc_pool_max
+  )) || (sc_rg_pool_level == rg_sc_pool_max));
+
+  ahead_only_by_grant :
+  assert property ((slot_ahead_q & ~$past(slot_ahead_q)) != 4'd0 |-> $past(bnd_grant && !bnd_late));
 
   // forced stops
   marked_slot_stops :
@@ -119,11 +185,18 @@ bind nh_sc nh_sc_sva u_sc_sva (
     .sc_dc_dec_valid  (sc_dc_dec_valid),
     .sc_dc_dec_dslot  (sc_dc_dec_dslot),
     .sc_dc_dec_stop   (sc_dc_dec_stop),
+    .sc_dc_dec_last   (sc_dc_dec_last),
     .rg_sc_floor      (rg_sc_floor),
     .rg_sc_cap        (rg_sc_cap),
     .rg_sc_pool_max   (rg_sc_pool_max),
     .sc_rg_pool_level (sc_rg_pool_level),
     .bnd_grant        (bnd_grant),
+    .bnd_ask          (bnd_ask),
+    .bnd_stop         (bnd_stop),
+    .bnd_late         (bnd_late),
+    .bnd_next_cap_ok  (bnd_next_cap_ok),
+    .drr_win          (drr_win),
+    .slot_ahead_q     (slot_ahead_q),
     .bnd_forced       (bnd_forced),
     .bnd_stopping     (bnd_stopping),
     .soft_ok_q        (soft_ok_q),

@@ -70,7 +70,8 @@ class RuleSlot:
     load_cycle: int = -1000
     stop_cycle: int = -1000
     last_bnd: int = -1000
-    past_floor: bool = False
+    asking: bool = False
+    ahead: bool = False
     history: list = field(default_factory=list)
 
     def count_at(self, cycle):
@@ -94,6 +95,7 @@ class Decision:
     clean: bool
     stop: bool
     reason: str
+    last: bool = False
 
 
 class Rules:
@@ -104,6 +106,13 @@ class Rules:
     the ingest level may be that of either of the two cycles before the
     answer, the pool may change up to three cycles after its event, and the
     round robin state is a set of candidate states.
+
+    Past the floor an iteration is granted one boundary ahead. At boundary i
+    with i + 1 >= floor, iteration i + 1 runs if it is in the floor or was
+    granted, and the answer grants i + 2 or announces i + 1 as the last one.
+    A granted iteration that does not run goes back to the pool. A boundary
+    whose next iteration is neither in the floor nor granted is decided late,
+    for i + 1 alone, and announces nothing.
     """
 
     def __init__(self, log, page_bits):
@@ -141,7 +150,7 @@ class Rules:
         if len(self.samples) > 5:
             self.samples.pop(0)
         if not sample.rst_n:
-            for name in ("admit", "load_valid", "alloc_valid", "dec_valid"):
+            for name in ("admit", "load_valid", "alloc_valid", "dec_valid", "dec_last"):
                 if getattr(sample, name):
                     self.fail(cycle, f"{name} asserted during reset")
             if sample.pool:
@@ -221,6 +230,8 @@ class Rules:
     # iteration decisions
     def answers(self, cycle, s, previous):
         boundary = previous if previous is not None and previous.bnd_valid else None
+        if s.dec_last and not s.dec_valid:
+            self.fail(cycle, "last iteration announced without a decision")
         if s.dec_valid and boundary is None:
             self.fail(cycle, f"decision for slot {s.dec_dslot} without a boundary in the cycle before")
             return
@@ -250,7 +261,7 @@ class Rules:
                     most += 1
             else:
                 most += 1
-                if slot.state == "stopped" and 0 <= cycle - slot.stop_cycle <= STOPPING:
+                if slot.state in ("stopped", "announced") and 0 <= cycle - slot.stop_cycle <= STOPPING:
                     least += 1
         return least, most
 
@@ -293,14 +304,20 @@ class Rules:
 
     def decide(self, cycle, b, s):
         dslot, iters, clean, stop = b.bnd_dslot, b.bnd_iters, bool(b.bnd_clean), bool(s.dec_stop)
+        last = bool(s.dec_last)
         slot = self.slots[dslot]
         if slot.state != "run":
             self.fail(cycle, f"testbench: boundary of decoder slot {dslot}, which holds no running codeword")
             return
         if iters != slot.count + 1:
             self.fail(cycle, f"testbench: slot {dslot} reported iteration {iters} after {slot.count}")
+        if stop and last:
+            self.fail(cycle, f"slot {dslot} stopped at iteration {iters} with a last iteration announced")
+            last = False
         levels = self.levels()
         reason = "continue"
+        granted = False
+        ask = iters + 1 >= s.floor
         owed = self.must_stop.pop(dslot, None)
         if owed is not None and not stop:
             self.fail(cycle, f"slot {dslot} continued after iteration {iters}, although it had {owed[3]} iterations "
@@ -313,51 +330,76 @@ class Rules:
                 self.fail(cycle, f"slot {dslot} continued after a clean iteration {iters}")
             if iters < s.floor:
                 self.pending.append((cycle, "gain", ONE_ITER * (s.floor - iters)))
-        elif iters < s.floor:
-            if stop:
+        elif iters < s.floor or slot.ahead:
+            # iteration i + 1 is in the floor or was granted at the boundary before
+            if stop and iters >= s.floor and iters >= s.cap:
+                reason = "cap"
+            elif stop:
                 reason = "forced"
                 if not self.mark_possible(slot):
-                    self.fail(cycle, f"slot {dslot} stopped at iteration {iters}, below the floor {s.floor}, although "
-                                     f"the ingest level was under the high-water mark {s.high} (after the correction) "
-                                     f"in every cycle since its last boundary in cycle {slot.last_bnd}")
-                self.oblige_rivals(cycle, dslot, iters)
-                self.forced.append((cycle, dslot, iters, slot.key))
+                    self.fail(cycle, f"slot {dslot} stopped at iteration {iters}, before iteration {iters + 1} that "
+                                     f"{'the floor ' + str(s.floor) if iters < s.floor else 'a grant'} gives it, "
+                                     f"although the ingest level was under the high-water mark {s.high} (after "
+                                     f"the correction) in every cycle since its last boundary in cycle "
+                                     f"{slot.last_bnd}")
+                if iters < s.floor:
+                    self.oblige_rivals(cycle, dslot, iters)
+                    self.forced.append((cycle, dslot, iters, slot.key))
+            elif iters >= s.floor and iters >= s.cap:
+                self.fail(cycle, f"slot {dslot} ran granted iteration {iters + 1} past the cap {s.cap}")
+            elif ask:
+                reason = self.request(cycle, dslot, slot, iters + 2, last, levels, s, ahead=True)
+                granted = not last
+            elif last:
+                self.fail(cycle, f"slot {dslot} announced iteration {iters + 1} as its last, below the floor "
+                                 f"{s.floor}")
         else:
-            reason = self.request(cycle, dslot, slot, iters, stop, levels, s)
+            if last:
+                self.fail(cycle, f"slot {dslot} announced iteration {iters + 1} as its last at a boundary without a "
+                                 "grant ahead, where that iteration itself is decided")
+            reason = self.request(cycle, dslot, slot, iters + 1, stop, levels, s, ahead=False)
+        if stop and slot.ahead:
+            self.pending.append((cycle, "gain", ONE_ITER))
 
-        self.decisions.append(Decision(cycle, dslot, slot.onu, slot.key, iters, clean, stop, reason))
-        if stop:
-            slot.state = "stopped"
+        self.decisions.append(Decision(cycle, dslot, slot.onu, slot.key, iters, clean, stop, reason, last))
+        slot.count = iters
+        slot.ahead = granted
+        if stop or last:
+            slot.state = "stopped" if stop else "announced"
             slot.stop_cycle = cycle
-            slot.count = iters
             self.window = None
-            if iters >= s.floor or slot.past_floor:
+            if not stop:
+                slot.history.append((cycle, iters))
+            if slot.asking or ask:
                 self.drop_if_idle(slot)
         else:
-            slot.count = iters
             slot.history.append((cycle, iters))
-            if iters >= s.floor:
-                slot.past_floor = True
+            if ask:
+                slot.asking = True
             if self.window is not None and cycle >= self.window[0] + 3:
                 self.window[2].add(dslot)
         slot.last_bnd = cycle
 
-    def request(self, cycle, dslot, slot, iters, stop, levels, s):
+    def request(self, cycle, dslot, slot, target, refused_seen, levels, s, ahead):
+        """Check the grant or refusal of iteration target; ahead when it is decided one boundary early."""
         onu = slot.onu
-        cap_ok = iters < s.cap
+        cap_ok = target <= s.cap
         pool_low, pool_high = self.pool_bounds(s.pool_max)
-        forced_possible = self.mark_possible(slot)
+        # An answer of continue cannot hide a forced stop.
+        forced_possible = not ahead and self.mark_possible(slot)
         certain = cap_ok and pool_low >= ONE_ITER and max(levels) < s.soft and not forced_possible
         refused = not cap_ok or pool_high < ONE_ITER or min(levels) >= s.soft
+        when = "ahead" if ahead else "late"
 
-        if not stop:
+        if not refused_seen:
             if not cap_ok:
-                self.fail(cycle, f"slot {dslot} granted iteration {iters + 1} past the cap {s.cap}")
+                self.fail(cycle, f"slot {dslot} granted iteration {target} ({when}) past the cap {s.cap}")
             if pool_high < ONE_ITER:
-                self.fail(cycle, f"slot {dslot} granted an iteration with the pool at most {pool_high}")
+                self.fail(cycle, f"slot {dslot} granted iteration {target} ({when}) with the pool at most "
+                                 f"{pool_high}")
             if min(levels) >= s.soft:
-                self.fail(cycle, f"slot {dslot} granted an iteration with the ingest level {levels} at or above "
-                                 f"the soft mark {s.soft}")
+                self.fail(cycle, f"slot {dslot} granted iteration {target} ({when}) with the ingest level {levels} "
+                                 f"at or above the soft mark {s.soft}")
             after = set()
             for state in self.drr:
                 wins, deficits = drr_evaluate(dict(state), onu, s.quantum)
@@ -365,8 +407,8 @@ class Rules:
                     deficits[onu] -= 1
                     after.add(frozen(deficits))
             if not after:
-                self.fail(cycle, f"ONU {onu} (slot {dslot}) granted iteration {iters + 1} although it loses the "
-                                 f"round robin in every state {self.describe_drr()}")
+                self.fail(cycle, f"ONU {onu} (slot {dslot}) granted iteration {target} ({when}) although it loses "
+                                 f"the round robin in every state {self.describe_drr()}")
                 for state in self.drr:
                     deficits = dict(state)
                     deficits[onu] = max(0, deficits.get(onu, s.quantum) - 1)
@@ -389,9 +431,9 @@ class Rules:
             if not certain:
                 after.add(frozen(deficits))
         if not after:
-            self.fail(cycle, f"slot {dslot} (ONU {onu}) refused iteration {iters + 1} although the cap {s.cap}, "
-                             f"the pool (at least {pool_low}), the ingest level {levels} under the soft mark {s.soft} "
-                             f"and the round robin {self.describe_drr()} all allow it")
+            self.fail(cycle, f"slot {dslot} (ONU {onu}) refused iteration {target} ({when}) although the cap "
+                             f"{s.cap}, the pool (at least {pool_low}), the ingest level {levels} under the soft "
+                             f"mark {s.soft} and the round robin {self.describe_drr()} all allow it")
             after = set(self.drr)
         self.set_drr(cycle, after)
         if not cap_ok:
@@ -418,7 +460,7 @@ class Rules:
 
     def drop_if_idle(self, slot, maybe=False):
         onu = slot.onu
-        if any(other is not slot and other.state == "run" and other.past_floor and other.onu == onu
+        if any(other is not slot and other.state == "run" and other.asking and other.onu == onu
                for other in self.slots):
             return
         dropped = {frozenset(item for item in state if item[0] != onu) for state in self.drr}
@@ -427,7 +469,7 @@ class Rules:
     def linger_slot(self, slot):
         # An aborted codeword ends without a decision, so its ONU may leave the
         # round robin at the abort or only when the slot is reloaded.
-        if slot.state == "aborted" and slot.past_floor:
+        if slot.state == "aborted" and slot.asking:
             self.drop_if_idle(slot, maybe=True)
 
     def aborts(self, cycle, s):
@@ -440,7 +482,10 @@ class Rules:
             slot.stop_cycle = cycle
             self.must_stop.pop(dslot, None)
             self.window = None
-            if slot.past_floor:
+            if slot.ahead:
+                self.pending.append((cycle, "gain", ONE_ITER))
+                slot.ahead = False
+            if slot.asking:
                 self.drop_if_idle(slot, maybe=True)
 
     # pool

@@ -33,6 +33,10 @@ INPUTS = ["rst_n", "ig_sc_head_valid", "ig_sc_head_slot", "ig_sc_head_cwd", "ig_
 FIRST_ROW = 24
 RELEASE = 19
 
+# An announced last iteration frees its slot this many cycles before the
+# boundary it does not report.
+LAST_OFFER = 3
+
 
 @dataclass
 class Budget:
@@ -64,6 +68,7 @@ class Codeword:
     stop_cycle: int = -1
     iters: int = 0
     outcome: str = ""
+    announced: bool = False
     done: bool = False
 
     @property
@@ -189,10 +194,11 @@ class DecoderSlot:
     count: int = 0
     next_bnd: int = 0
     free_at: int = 0
+    final: bool = False
 
 
 class Decoder:
-    """Four slots, each owning every fourth cycle, reporting a boundary after every iteration."""
+    """Four slots, each owning every fourth cycle, reporting a boundary after every iteration but an announced last one."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -222,18 +228,24 @@ class Decoder:
             slot = self.slots[dslot]
             if s.dec_valid and s.dec_dslot == dslot and not s.dec_stop and slot.count < ITER_MAX:
                 slot.next_bnd = cycle - 1 + slot.codeword.iter_time
+                slot.final = bool(s.dec_last)
+                slot.codeword.announced = slot.final
             else:
-                codeword = slot.codeword
-                codeword.iters = slot.count
-                codeword.stop_cycle = cycle
-                codeword.outcome = "converged" if slot.count == codeword.converges else "stopped"
-                self.finish(slot, cycle + 1 + (b.rng.randrange(self.unload_stall + 1) if self.unload_stall else 0))
+                self.end(slot, cycle, cycle + 1)
         for dslot, slot in enumerate(self.slots):
             if slot.state == "run" and (s.aborted >> slot.codeword.tag) & 1 and not (
                     dslot in self.asked.values()):
                 slot.codeword.outcome = "aborted in decoder"
                 slot.codeword.iters = slot.count
                 self.finish(slot, cycle + 6)
+
+    def end(self, slot, cycle, free_at):
+        codeword = slot.codeword
+        codeword.iters = slot.count
+        codeword.stop_cycle = cycle
+        codeword.outcome = "converged" if slot.count == codeword.converges else "stopped"
+        stall = self.bench.rng.randrange(self.unload_stall + 1) if self.unload_stall else 0
+        self.finish(slot, free_at + stall)
 
     def finish(self, slot, free_at):
         slot.state = "unload"
@@ -242,6 +254,10 @@ class Decoder:
 
     def plan(self, cycle):
         b = self.bench
+        for slot in self.slots:
+            if slot.state == "run" and slot.final and cycle >= slot.next_bnd - LAST_OFFER:
+                slot.count += 1
+                self.end(slot, cycle, cycle)
         free = 0
         for dslot, slot in enumerate(self.slots):
             if slot.state == "unload" and cycle >= slot.free_at:
@@ -388,7 +404,8 @@ class Bench:
                 self.log.info(f"{self.cycle}: head {sample.head_valid}/{sample.head_slot} level {sample.level} "
                               f"free {sample.slot_free:04b} admit {sample.admit}->{sample.load_dslot} "
                               f"bnd {sample.bnd_valid}/{sample.bnd_dslot}/{sample.bnd_iters}/{sample.bnd_clean} "
-                              f"dec {sample.dec_valid}/{sample.dec_dslot}/{sample.dec_stop} pool {sample.pool} "
+                              f"dec {sample.dec_valid}/{sample.dec_dslot}/{sample.dec_stop}/{sample.dec_last} "
+                              f"pool {sample.pool} "
                               f"desc {sample.desc_avail} pages {sample.pages_free}")
             if sample.rst_n:
                 self.ingest.observe(sample, self.cycle)
@@ -457,6 +474,7 @@ class Bench:
         s.alloc_valid = self.read("sc_ro_alloc_valid")
         s.dec_valid = self.read("sc_dc_dec_valid")
         s.pool = self.read("sc_rg_pool_level")
+        s.dec_last = self.read("sc_dc_dec_last")
         s.load_dslot = s.load_islot = s.load_cwd = s.load_desc = s.alloc_cwd = s.alloc_pages = 0
         s.dec_dslot = s.dec_stop = 0
         if s.load_valid or s.admit or s.alloc_valid:
@@ -733,7 +751,10 @@ async def test_soft_mark(dut):
     await bench.wait_until(lambda: bench.cycle >= switch, 400, "switch point")
     bench.ingest.hold(3)
     await bench.drain()
-    expect(bench, switched.iters == 10, f"level raised during iteration 10: stopped after {switched.iters}")
+    # iteration 11 was granted at boundary 9, before the level rose
+    expect(bench, switched.iters == 11, f"level raised during iteration 10: stopped after {switched.iters}, "
+                                        "expected 11")
+    expect(bench, switched.announced, "last iteration of the codeword not announced")
     expect(bench, bench.rules.refusals.get("soft", 0) == 2, f"refusals {bench.rules.refusals}, expected 2 at the "
                                                             "soft mark")
     bench.finish()
@@ -852,6 +873,9 @@ async def test_deficit_reset(dut):
     steady = bench.burst(onu=1, iter_time=16, fill=0)[0]
     await bench.wait_until(lambda: steady.admit_cycle > 0, 20, "admission")
     for n in range(8):
+        # ONU 1 can lose the round robin to a visitor and stop, so it is kept busy
+        if steady.stop_cycle > 0 or steady.done:
+            steady = bench.burst(onu=1, iter_time=16, fill=0)[0]
         visitor = bench.burst(onu=2, converges=7, iter_time=16 + 4 * (n % 3), fill=0)[0]
         await bench.wait_until(lambda: visitor.done, 400, "visitor codeword")
         await bench.cycles(bench.rng.randrange(1, 24))
@@ -859,6 +883,134 @@ async def test_deficit_reset(dut):
     expect(bench, bench.rules.reset_exercised > 0,
            "no request of a returning ONU met another ONU with deficit left, so the reset was not exercised")
     bench.log.info(f"returning-ONU requests against a live deficit: {bench.rules.reset_exercised}")
+    bench.finish()
+
+
+# announced last iterations
+def decisions_of(bench, codeword):
+    return [d for d in bench.rules.decisions if d.key == codeword.key]
+
+
+def expect_announced(bench, codeword, iters, reason):
+    """The codeword ran iters iterations, the last one announced at the boundary before it for reason."""
+    decisions = decisions_of(bench, codeword)
+    final = decisions[-1] if decisions else None
+    expect(bench, codeword.iters == iters, f"{codeword.key} ran {codeword.iters} iterations, expected {iters}")
+    expect(bench, codeword.announced, f"{codeword.key}: last iteration not announced")
+    expect(bench, final is not None and final.last and not final.stop and final.iters == iters - 1,
+           f"{codeword.key}: last decision {final}, expected an announcement at boundary {iters - 1}")
+    expect(bench, final is not None and final.reason == reason,
+           f"{codeword.key}: announced for {final.reason if final else None}, expected {reason}")
+    expect(bench, sum(d.last for d in decisions) == 1, f"{codeword.key}: {sum(d.last for d in decisions)} "
+                                                       "announcements")
+
+
+@cocotb.test()
+async def test_announce_cap(dut):
+    """The boundary before the cap announces the last iteration, whether or not the codeword converges in it."""
+    bench = await start(dut, "announce_cap", Budget(floor=4, cap=6, credit=4095, pool_max=65535))
+    never, at_cap = [bench.burst(onu=1, converges=c, iter_time=16, at=bench.cycle + 200 * n)[0]
+                     for n, c in enumerate((0, 6))]
+    await bench.drain()
+    expect_announced(bench, never, 6, "cap")
+    expect_announced(bench, at_cap, 6, "cap")
+    expect(bench, at_cap.outcome == "converged", f"codeword converging at the cap ended {at_cap.outcome}")
+    grants = [d.iters for d in decisions_of(bench, never) if d.reason == "granted"]
+    expect(bench, grants == [3, 4], f"iterations 5 and 6 granted at boundaries {grants}, expected 3 and 4")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_announce_pool_empty(dut):
+    """Two iterations of credit are granted ahead, and the request that finds the pool empty is announced."""
+    bench = await start(dut, "announce_pool_empty", Budget(floor=4, cap=40, credit=32, pool_max=65535))
+    codeword = bench.burst(onu=1, iter_time=16)[0]
+    await bench.drain()
+    expect_announced(bench, codeword, 6, "pool")
+    pool = bench.read("sc_rg_pool_level")
+    expect(bench, pool == 0, f"pool {pool} after two granted iterations of a credit of 32")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_announce_soft_mark(dut):
+    """With the ingest level at the soft mark the floor's last iteration is announced at the boundary before it."""
+    bench = await start(dut, "announce_soft_mark", Budget(floor=4, cap=20, credit=4095, pool_max=65535, soft=3,
+                                                          high=6))
+    bench.ingest.hold(3)
+    codeword = bench.burst(onu=1, iter_time=16)[0]
+    await bench.drain()
+    expect_announced(bench, codeword, 4, "soft")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_announce_round_robin(dut):
+    """A request that loses the round robin announces its codeword's last iteration."""
+    bench = await start(dut, "announce_round_robin", Budget(floor=4, cap=63, pool_max=65535, quantum=3))
+    granted, _ = await fairness_round(bench, {1: 2, 2: 1, 3: 1}, 30)
+    losers = [d for d in bench.rules.decisions if d.reason == "round robin"]
+    expect(bench, losers, f"refusals {bench.rules.refusals}: no request lost the round robin")
+    for d in losers:
+        codeword = next(c for c in bench.codewords if c.key == d.key)
+        expect(bench, d.last and not d.stop, f"{d.key} lost the round robin at boundary {d.iters} without an "
+                                             "announcement")
+        expect(bench, codeword.iters == d.iters + 1 and codeword.announced,
+                      f"{d.key} lost at boundary {d.iters} and ran {codeword.iters} iterations")
+    bench.log.info(f"extra iterations {granted}, round robin refusals at {[(d.key, d.iters) for d in losers]}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_announce_refund(dut):
+    """An iteration granted ahead goes back to the pool when its codeword converges, is aborted or is forced."""
+    bench = await start(dut, "announce_refund", Budget(floor=4, cap=20, credit=64, pool_max=65535))
+    # converges at 6 holding a grant of iteration 7: only 5 and 6 are charged
+    converging = bench.burst(onu=1, converges=6, iter_time=16)[0]
+    levels = []
+    bench.on_cycle.append(lambda sample: levels.append(sample.pool) if 0 < converging.admit_cycle < bench.cycle
+                          else None)
+    await bench.drain()
+    pool = bench.read("sc_rg_pool_level")
+    expect(bench, converging.iters == 6 and not converging.announced, f"converging codeword ran "
+                                                                      f"{converging.iters}, announced "
+                                                                      f"{converging.announced}")
+    expect(bench, pool == 64 - 32, f"pool {pool} after a codeword converged at 6, expected {64 - 32}")
+    expect(bench, min(levels, default=None) == 64 - 48, f"pool fell to {min(levels)}, expected {64 - 48} while iteration 7 "
+                                          "was granted")
+
+    # aborted while it holds a grant
+    start_pool = bench.read("sc_rg_pool_level")
+    aborted = bench.burst(onu=2, iter_time=16)[0]
+    await bench.wait_until(lambda: any(d.key == aborted.key and d.iters == 5 for d in bench.rules.decisions),
+                           400, "boundary 5 of the codeword to abort")
+    await bench.cycles(4)
+    bench.abort(aborted.tag)
+    await bench.drain()
+    await bench.cycles(4)
+    pool = bench.read("sc_rg_pool_level")
+    expected = start_pool + 64 - 16 * (6 - 4)
+    expect(bench, aborted.outcome == "aborted in decoder", f"codeword ended as {aborted.outcome}")
+    expect(bench, pool == expected, f"pool {pool} after an abort during iteration 6, expected {expected}: the "
+                                    "grant of iteration 7 given back")
+
+    # forced by the high-water mark while it holds a grant
+    bench.set_budget(high=2, soft=4)
+    start_pool = bench.read("sc_rg_pool_level")
+    forced = bench.burst(onu=3, iter_time=48, fill=0)[0]
+    await bench.wait_until(lambda: any(d.key == forced.key and d.iters == 5 for d in bench.rules.decisions),
+                           800, "boundary 5 of the codeword to force")
+    bench.ingest.hold(2)
+    await bench.drain()
+    bench.ingest.hold(0)
+    await bench.cycles(4)
+    final = decisions_of(bench, forced)[-1]
+    pool = bench.read("sc_rg_pool_level")
+    expected = start_pool + 64 - 16 * (forced.iters - 4)
+    expect(bench, final.stop and final.reason == "forced" and final.iters == forced.iters,
+           f"codeword at the high-water mark ended with {final}")
+    expect(bench, forced.iters > 4, f"forced codeword ran {forced.iters}, expected past the floor")
+    expect(bench, pool == expected, f"pool {pool} after a forced stop at {forced.iters}, expected {expected}")
     bench.finish()
 
 
