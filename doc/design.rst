@@ -578,7 +578,7 @@ possible boundary, and its slot turns around in 20 cycles instead of 24.
 
 A granted iteration can still go unused. The codeword may converge at the
 boundary before it, the high-water mark may stop it there, ``SC_CAP`` may have
-been lowered under it, or its burst may be aborted. In each case the 16 go back
+been lowered under it, or its burst may be aborted. In each case the 16 return
 to the pool in the cycle after the scheduler sees the slot stop, which is the
 cycle after the boundary or after the tag shows aborted. A tag can be aborted
 in all four slots at once, so up to 64 can come back together. The pool also
@@ -635,10 +635,10 @@ cycle. A slot counts as loading for 20 cycles after its load command.
 
 With the last iteration announced, the decoder delivers one floor codeword per
 101 cycles at the 12-row code and ``ZMAX=256`` (four slots of 8 iterations of
-48 cycles plus 20 cycles of turnaround, as in the plan). A codeword stopped at
-its boundary, because it converged or was forced, costs a turnaround of 24
-cycles, and the decoder takes at most one codeword every 18 cycles at one
-iteration each. The rate up to which forced stops keep ingest from
+48 cycles plus 20 cycles of turnaround). A codeword stopped at its boundary,
+because it converged or was forced, costs a turnaround of 24 cycles, and the
+decoder takes at most one codeword every 18 cycles at one iteration each. The
+measured turnarounds are given under Decoder slots. The rate up to which forced stops keep ingest from
 overflowing, and the reason, are given under Iteration budget in the interface
 specification.
 

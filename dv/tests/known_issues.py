@@ -6,5 +6,7 @@ KNOWN_ISSUES = {
                      "of another one and its load or unload waits for the other slot's",
     "dc_turnaround_decided": "decoder slot turnaround is 24 cycles (102 cycles per floor codeword) against the "
                              "planned 20 (101) when the stop is decided at the last boundary, because the load "
-                             "command follows the stop decision. nh_sc does not announce last iterations yet",
+                             "command follows the stop decision. nh_sc announces the last iteration of a codeword "
+                             "that runs to the floor, the cap or a refused grant, so at the top level this "
+                             "turnaround remains for converged codewords and forced stops",
 }
