@@ -963,7 +963,8 @@ async def test_announce_round_robin(dut):
 
 @cocotb.test()
 async def test_announce_refund(dut):
-    """An iteration granted ahead goes back to the pool when its codeword converges, is aborted or is forced."""
+    """An iteration granted ahead goes back to the pool when its codeword converges, is aborted, is forced or
+    meets a lowered cap."""
     bench = await start(dut, "announce_refund", Budget(floor=4, cap=20, credit=64, pool_max=65535))
     # converges at 6 holding a grant of iteration 7: only 5 and 6 are charged
     converging = bench.burst(onu=1, converges=6, iter_time=16)[0]
@@ -1011,6 +1012,22 @@ async def test_announce_refund(dut):
            f"codeword at the high-water mark ended with {final}")
     expect(bench, forced.iters > 4, f"forced codeword ran {forced.iters}, expected past the floor")
     expect(bench, pool == expected, f"pool {pool} after a forced stop at {forced.iters}, expected {expected}")
+
+    # SC_CAP lowered to 6 after iteration 7 was granted at boundary 5
+    bench.set_budget(high=4, soft=3)
+    start_pool = bench.read("sc_rg_pool_level")
+    capped = bench.burst(onu=4, iter_time=32, fill=0)[0]
+    await bench.wait_until(lambda: any(d.key == capped.key and d.iters == 5 for d in bench.rules.decisions),
+                           800, "boundary 5 of the codeword to cap")
+    bench.set_budget(cap=6)
+    await bench.drain()
+    await bench.cycles(4)
+    final = decisions_of(bench, capped)[-1]
+    pool = bench.read("sc_rg_pool_level")
+    expected = start_pool + 64 - 16 * 2
+    expect(bench, capped.iters == 6 and final.stop and final.reason == "cap",
+           f"codeword under a lowered cap ran {capped.iters}, last decision {final}")
+    expect(bench, pool == expected, f"pool {pool} after a stop at the lowered cap, expected {expected}")
     bench.finish()
 
 
