@@ -5,6 +5,9 @@ from nh_model import codes
 from . import regmap as rm
 from .tlm import Profile
 
+# cycles from the decision of a CT_CMD command to the completion of its write
+CT_CMD_LEAD = 2
+
 
 def lift(base, z):
     if callable(base):
@@ -46,7 +49,7 @@ class Firmware:
             op = await self.write(rm.CT_CMD, rm.ct_cmd(rm.CT_OPEN, slot), expect_err=expect_refusal)
             if expect_refusal:
                 return None
-            epoch.code_log.append((op.cycle - rm.CT_CMD_LEAD, slot, None))
+            epoch.code_log.append((op.cycle - CT_CMD_LEAD, slot, None))
         geom = code.m_b | (code.n_b << 8) | ((code.z.bit_length() - 1) << 16)
         await self.write(rm.ct_geom(slot), geom)
         for r in range(code.m_b):
@@ -59,7 +62,7 @@ class Firmware:
                     self.ct_row[c] = value
             await self.write(rm.CT_CMD, rm.ct_cmd(rm.CT_WRITE_ROW, slot, r))
         op = await self.write(rm.CT_CMD, rm.ct_cmd(rm.CT_COMMIT, slot))
-        epoch.code_log.append((op.cycle - rm.CT_CMD_LEAD, slot, code))
+        epoch.code_log.append((op.cycle - CT_CMD_LEAD, slot, code))
         return code
 
     # profiles

@@ -35,8 +35,6 @@ CT_STATUS = 0x404
 CT_OPEN = 1
 CT_COMMIT = 2
 CT_WRITE_ROW = 3
-# cycles from the decision of a CT_CMD command to the completion of its write
-CT_CMD_LEAD = 2
 CT_WINDOW = (0x400, 0x5FF)
 
 # interrupt bits

@@ -12,6 +12,7 @@ from nh_model.cut import cut, transmitted_positions
 from tb import regmap as rm
 from tb.agents import read_int
 from tb.env import Env
+from tb.firmware import CT_CMD_LEAD
 from tb.start import bring_up, named_seed, settle_grants
 from tb.line import D32, D64, FULL_RATE, LANES
 from tb.tlm import PROFILE_SETTLE, GrantTxn, Profile, StimulusError, Tlm
@@ -1175,7 +1176,7 @@ async def test_open_at_acceptance(dut):
             status = await fw.read(rm.CT_STATUS)
             env.log.info(f"{where}: open {'refused' if op.err else 'done'} after {op.waits} wait states, grant "
                          f"{'rejected' if rejected else 'accepted'}, CT_STATUS {status:#x}")
-            if landed < rm.CT_CMD_LEAD:
+            if landed < CT_CMD_LEAD:
                 kept = expect(not op.err and refused == 0 and not irq & rm.IRQ_CT_REFUSED,
                               f"{where}: the open was refused with no use on the slot")
                 expect(rejected == 1 and irq & rm.IRQ_REJECT,
@@ -1212,7 +1213,7 @@ async def test_open_at_acceptance(dut):
                 # load is finished with the other code for the next try.
                 checked = [(txn.onu, plan, code, not rejected)]
                 if not op.err:
-                    env.epoch.code_log.append((op.cycle - rm.CT_CMD_LEAD, slot, None))
+                    env.epoch.code_log.append((op.cycle - CT_CMD_LEAD, slot, None))
                     current = 1 - current
                     await fw.load_code(slot, code_pair[current], opened=True)
                     await env.cycles(60)
