@@ -113,6 +113,14 @@ equiv:
 
 .PHONY: equiv
 
+# nh_dc's wiring against the revision before its check-node links were
+# rewritten as slices, with the sub-units as black boxes
+DC_LINKS_GOLD ?= 77021d5730367c0e81a68674609e9d8ee25f251e
+equiv-dc-links:
+	$(PYTHON) dv/units/dc/links_equiv.py --gold $(DC_LINKS_GOLD)
+
+.PHONY: equiv-dc-links
+
 # synthesis
 # make synth maps every distinct module of the full-size design once: the
 # units, the decoder's sub-units and the ingest assembly engine on their own,

@@ -56,6 +56,7 @@ module nh_dc #(
   localparam GROUPS = ZMAX / GROUP;
   localparam MOVE_W = COL_W * NB_MAX;
   localparam CELLS = NB_MAX * ZMAX;
+  localparam GROUP_CELLS = NB_MAX * GROUP;
   localparam SETTLE_W = 3;
 
   input wire clk;
@@ -113,7 +114,6 @@ module nh_dc #(
   output wire [CW_W-1:0] dc_ro_done_corr_bits;
 
   genvar c;
-  genvar z;
   genvar g;
 
   // slot control to the row pipeline
@@ -149,7 +149,21 @@ module nh_dc #(
   wire [DEC_SLOTS-1:0] bank_read;
   wire [DEC_SLOTS-1:0] bank_write;
 
-  // check-node outputs to the column slices
+  // check-node buses, column slice view and group view
+  wire [CELLS-1:0] column_old_sign;
+  wire [CELLS*MAG_W-1:0] column_old_mag;
+  wire [CELLS*MIN_W-1:0] column_mag;
+  wire [CELLS-1:0] column_sgnq;
+  wire [CELLS-1:0] column_sgnp;
+  wire [CELLS-1:0] column_sgnq4;
+  wire [CELLS*MAG_W-1:0] column_new_mag;
+  wire [CELLS-1:0] group_old_sign;
+  wire [CELLS*MAG_W-1:0] group_old_mag;
+  wire [CELLS*MIN_W-1:0] group_mag;
+  wire [CELLS-1:0] group_sgnq;
+  wire [CELLS-1:0] group_sgnp;
+  wire [CELLS-1:0] group_sgnq4;
+  wire [CELLS*MAG_W-1:0] group_new_mag;
   wire [ZMAX-1:0] node_prod;
   wire [GROUPS-1:0] group_fail;
 
@@ -285,22 +299,27 @@ module nh_dc #(
       .bank_write(bank_write)
   );
 
-  // column slices, each with its own view of the check-node buses
-  for (c = 0; c < NB_MAX; c = c + 1) begin : g_col
-    wire [ZMAX-1:0] old_sign;
-    wire [ZMAX*MAG_W-1:0] old_mag;
-    wire [ZMAX*MIN_W-1:0] mag;
-    wire [ZMAX-1:0] sgnq;
-    wire [ZMAX-1:0] sgnp;
-    wire [ZMAX-1:0] sgnq4;
-    wire [ZMAX*MAG_W-1:0] new_mag;
+  // check-node links
+  // A column slice takes its entries in node order, and a group takes the
+  // entries of its eight nodes column by column. Every link moves the eight
+  // entries of one group in one column.
+  for (g = 0; g < GROUPS; g = g + 1) begin : g_link
+    for (c = 0; c < NB_MAX; c = c + 1) begin : g_column
+      localparam COLUMN_AT = c * ZMAX + g * GROUP;
+      localparam GROUP_AT = (g * NB_MAX + c) * GROUP;
 
-    for (z = 0; z < ZMAX; z = z + 1) begin : g_in
-      assign old_sign[z] = g_node[z].old_sign[c];
-      assign old_mag[z*MAG_W+:MAG_W] = g_node[z].old_mag[c*MAG_W+:MAG_W];
-      assign new_mag[z*MAG_W+:MAG_W] = g_node[z].new_mag[c*MAG_W+:MAG_W];
+      assign column_old_sign[COLUMN_AT+:GROUP] = group_old_sign[GROUP_AT+:GROUP];
+      assign column_old_mag[COLUMN_AT*MAG_W+:GROUP*MAG_W] = group_old_mag[GROUP_AT*MAG_W+:GROUP*MAG_W];
+      assign group_mag[GROUP_AT*MIN_W+:GROUP*MIN_W] = column_mag[COLUMN_AT*MIN_W+:GROUP*MIN_W];
+      assign group_sgnq[GROUP_AT+:GROUP] = column_sgnq[COLUMN_AT+:GROUP];
+      assign group_sgnp[GROUP_AT+:GROUP] = column_sgnp[COLUMN_AT+:GROUP];
+      assign group_sgnq4[GROUP_AT+:GROUP] = column_sgnq4[COLUMN_AT+:GROUP];
+      assign column_new_mag[COLUMN_AT*MAG_W+:GROUP*MAG_W] = group_new_mag[GROUP_AT*MAG_W+:GROUP*MAG_W];
     end
+  end
 
+  // column slices
+  for (c = 0; c < NB_MAX; c = c + 1) begin : g_col
     nh_dc_col #(
         .ZMAX(ZMAX)
     ) u_col (
@@ -311,18 +330,18 @@ module nh_dc #(
         .p1_en      (p1_en[c]),
         .p1_shift   (p1_shift[c*SHIFT_W+:SHIFT_W]),
         .s1_slot    (s1_slot),
-        .s1_old_sign(old_sign),
-        .s1_old_mag (old_mag),
-        .s2_mag     (mag),
-        .s2_sgnq    (sgnq),
-        .s2_sgnp    (sgnp),
+        .s1_old_sign(column_old_sign[c*ZMAX+:ZMAX]),
+        .s1_old_mag (column_old_mag[c*ZMAX*MAG_W+:ZMAX*MAG_W]),
+        .s2_mag     (column_mag[c*ZMAX*MIN_W+:ZMAX*MIN_W]),
+        .s2_sgnq    (column_sgnq[c*ZMAX+:ZMAX]),
+        .s2_sgnp    (column_sgnp[c*ZMAX+:ZMAX]),
         .s4_slot    (s4_slot),
         .s4_write   (s4_write),
         .s4_rot     (s4_rot),
         .s4_zmask   (s4_zmask),
         .s4_prod    (node_prod),
-        .s4_new_mag (new_mag),
-        .s4_sgnq    (sgnq4),
+        .s4_new_mag (column_new_mag[c*ZMAX*MAG_W+:ZMAX*MAG_W]),
+        .s4_sgnq    (column_sgnq4[c*ZMAX+:ZMAX]),
         .s5_flip    (s5_flip[c]),
         .ld_we      (ld_we[c]),
         .ld_slot    (ld_slot),
@@ -333,63 +352,25 @@ module nh_dc #(
     );
   end
 
-  // check nodes, each with its own view of the column buses
-  for (z = 0; z < ZMAX; z = z + 1) begin : g_node
-    wire [NB_MAX-1:0] old_sign;
-    wire [NB_MAX*MAG_W-1:0] old_mag;
-    wire [NB_MAX*MIN_W-1:0] mag;
-    wire [NB_MAX-1:0] sgnq;
-    wire [NB_MAX-1:0] sgnp;
-    wire [NB_MAX-1:0] sgnq4;
-    wire [NB_MAX*MAG_W-1:0] new_mag;
-
-    for (c = 0; c < NB_MAX; c = c + 1) begin : g_in
-      assign mag[c*MIN_W+:MIN_W] = g_col[c].mag[z*MIN_W+:MIN_W];
-      assign sgnq[c] = g_col[c].sgnq[z];
-      assign sgnp[c] = g_col[c].sgnp[z];
-      assign sgnq4[c] = g_col[c].sgnq4[z];
-    end
-  end
-
   // check-node groups
   for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-    wire [GROUP*MSG_W-1:0] group_msg;
-    wire [GROUP*NB_MAX-1:0] group_old_sign;
-    wire [GROUP*NB_MAX*MAG_W-1:0] group_old_mag;
-    wire [GROUP*NB_MAX*MIN_W-1:0] group_mag;
-    wire [GROUP*NB_MAX-1:0] group_sgnq;
-    wire [GROUP*NB_MAX-1:0] group_sgnp;
-    wire [GROUP*NB_MAX-1:0] group_sgnq4;
-    wire [GROUP*NB_MAX*MAG_W-1:0] group_new_mag;
-
-    for (z = 0; z < GROUP; z = z + 1) begin : g_member
-      assign group_msg[z*MSG_W+:MSG_W] = s1_msg[(g*GROUP+z)*MSG_W+:MSG_W];
-      assign g_node[g*GROUP+z].old_sign = group_old_sign[z*NB_MAX+:NB_MAX];
-      assign g_node[g*GROUP+z].old_mag = group_old_mag[z*NB_MAX*MAG_W+:NB_MAX*MAG_W];
-      assign group_mag[z*NB_MAX*MIN_W+:NB_MAX*MIN_W] = g_node[g*GROUP+z].mag;
-      assign group_sgnq[z*NB_MAX+:NB_MAX] = g_node[g*GROUP+z].sgnq;
-      assign group_sgnp[z*NB_MAX+:NB_MAX] = g_node[g*GROUP+z].sgnp;
-      assign group_sgnq4[z*NB_MAX+:NB_MAX] = g_node[g*GROUP+z].sgnq4;
-      assign g_node[g*GROUP+z].new_mag = group_new_mag[z*NB_MAX*MAG_W+:NB_MAX*MAG_W];
-    end
-
     nh_dc_cng #(
         .ZMAX(ZMAX)
     ) u_cng (
         .clk        (clk),
-        .s1_msg     (group_msg),
+        .s1_msg     (s1_msg[g*GROUP*MSG_W+:GROUP*MSG_W]),
         .s1_move    (s1_move),
-        .s1_old_sign(group_old_sign),
-        .s1_old_mag (group_old_mag),
-        .s2_mag     (group_mag),
-        .s2_sgnq    (group_sgnq),
-        .s2_sgnp    (group_sgnp),
+        .s1_old_sign(group_old_sign[g*GROUP_CELLS+:GROUP_CELLS]),
+        .s1_old_mag (group_old_mag[g*GROUP_CELLS*MAG_W+:GROUP_CELLS*MAG_W]),
+        .s2_mag     (group_mag[g*GROUP_CELLS*MIN_W+:GROUP_CELLS*MIN_W]),
+        .s2_sgnq    (group_sgnq[g*GROUP_CELLS+:GROUP_CELLS]),
+        .s2_sgnp    (group_sgnp[g*GROUP_CELLS+:GROUP_CELLS]),
         .s3_zmask   (s3_zmask[g*GROUP+:GROUP]),
         .s3_fail    (group_fail[g]),
-        .s4_sgnq    (group_sgnq4),
+        .s4_sgnq    (group_sgnq4[g*GROUP_CELLS+:GROUP_CELLS]),
         .s4_move    (s4_move),
         .s4_prod    (node_prod[g*GROUP+:GROUP]),
-        .s4_new_mag (group_new_mag),
+        .s4_new_mag (group_new_mag[g*GROUP_CELLS*MAG_W+:GROUP_CELLS*MAG_W]),
         .s4_msg     (s4_msg[g*GROUP*MSG_W+:GROUP*MSG_W])
     );
   end
