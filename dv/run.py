@@ -109,6 +109,11 @@ OPT = ("-O1", "-O0", "-O1")
 # check-node groups as separate code per instance, even under no_inline, and
 # it does not use its own hierarchical blocks when the instance parameters
 # equal the module defaults, as they do at ZMAX=64.
+# A library's wrapper updates every output from every input in one DPI call,
+# so a model sees a loop from the column slices through the groups and back
+# and warns UNOPTFLAT. The loop is false, because every path from a column
+# slice to a group starts at a flop of the slice, and Verilator settles it by
+# evaluating it again. We keep the warning visible rather than waive it.
 BLOCKS = {
     "nh_dc_col": ("nh_dc_col.v", "nh_ct_rot.v"),
     "nh_dc_cng": ("nh_dc_cng.v", "nh_dc_cnode.v"),
@@ -621,6 +626,9 @@ def run_dc(names, args, plusargs, ctx):
     if "dc_turnaround_decided" in names:
         ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround_decided"], plusargs=plusargs, ctx=ctx)
         found.append(("dc_turnaround_decided", ok, msg))
+    if "dc_unit_z256" in names:
+        ok, msg = run_dc.run(ROOT, args.seed, plusargs=plusargs, zmax=256, ctx=ctx)
+        found.append(("dc_unit_z256", ok, msg))
     return found
 
 
@@ -646,7 +654,7 @@ def main():
         groups.append(lambda: run_top(top, args, plusargs, ctx))
     if "co_unit" in names or "co_unit_full" in names:
         groups.append(lambda: run_co(args, plusargs, ctx))
-    if {"dc_unit", "dc_turnaround", "dc_turnaround_decided"} & set(names):
+    if {"dc_unit", "dc_turnaround", "dc_turnaround_decided", "dc_unit_z256"} & set(names):
         groups.append(lambda: run_dc(names, args, plusargs, ctx))
     if "sc_unit" in names:
         groups.append(lambda: run_sc(args, plusargs, ctx))

@@ -625,7 +625,8 @@ async def test_codes_and_sizes(dut):
     await h.wait_idle(400000)
 
     run_sizes = {job.code.z for job in h.finished}
-    assert run_sizes == set(sizes), f"lifting sizes run: {sorted(run_sizes)}"
+    planned = {code.z for _, code in phases}
+    assert run_sizes == planned, f"lifting sizes run: {sorted(run_sizes)}, planned: {sorted(planned)}"
     assert h.stats["converged"] and h.stats["failed"], "need both converged and failed codewords"
     assert any(job.p and job.s for job in h.finished), "no punctured and shortened codeword"
     finish(h)
