@@ -170,6 +170,9 @@ module nh_gs_sva #(
 
 endmodule
 
+// The proofs read this file at their own sizes and cannot take these properties.
+`ifndef FORMAL
+
 bind nh_gs nh_gs_sva #(
     .ZMAX(ZMAX)
 ) u_nh_gs_sva (
@@ -197,4 +200,223 @@ bind nh_gs nh_gs_sva #(
     .head_tag           (head_tag),
     .accept_idle        (grant_tready || !gs_rg_synced || (gs_rg_entries == BT_DEPTH)),
     .gs_rg_reject       (gs_rg_reject)
+);
+
+`endif
+
+// Burst table entries and the abort broadcast, against a shadow of the table
+// that follows commits and releases. It is also the property set of the
+// burst table proof.
+module nh_gs_table_sva #(
+    parameter ZMAX = 64
+) (
+    clk,
+    rst_n,
+    commit_valid,
+    commit_tag,
+    commit_cslot,
+    accept_giveback_valid,
+    accept_giveback_slot,
+    table_alloc,
+    gs_rg_entries,
+    gs_ct_release_valid,
+    gs_ct_release_slot,
+    gs_abort_valid,
+    gs_abort_tag,
+    gs_tag_aborted,
+    ro_gs_release_valid,
+    ro_gs_release_tag,
+    accept_state,
+    free_valid,
+    entry_cslots,
+    abort_taken,
+    abort_pending,
+    pick_valid,
+    pick_tag,
+    uses,
+    return_valid,
+    return_slot
+);
+
+  `include "nh_defs.vh"
+
+  localparam USES_W = BTCNT_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire commit_valid;
+  input wire [TAG_W-1:0] commit_tag;
+  input wire [CSLOT_W-1:0] commit_cslot;
+  input wire accept_giveback_valid;
+  input wire [CSLOT_W-1:0] accept_giveback_slot;
+  input wire [BT_DEPTH-1:0] table_alloc;
+  input wire [BTCNT_W-1:0] gs_rg_entries;
+  input wire gs_ct_release_valid;
+  input wire [CSLOT_W-1:0] gs_ct_release_slot;
+  input wire gs_abort_valid;
+  input wire [TAG_W-1:0] gs_abort_tag;
+  input wire [BT_DEPTH-1:0] gs_tag_aborted;
+  input wire ro_gs_release_valid;
+  input wire [TAG_W-1:0] ro_gs_release_tag;
+  input wire [2:0] accept_state;
+  input wire free_valid;
+  input wire [BT_DEPTH*CSLOT_W-1:0] entry_cslots;
+  input wire [BT_DEPTH-1:0] abort_taken;
+  input wire [BT_DEPTH-1:0] abort_pending;
+  input wire pick_valid;
+  input wire [TAG_W-1:0] pick_tag;
+  input wire [CSLOT_N*USES_W-1:0] uses;
+  input wire return_valid;
+  input wire [CSLOT_W-1:0] return_slot;
+
+  localparam OWED_W = BTCNT_W + 2;
+
+  // shadow table
+  reg [BT_DEPTH-1:0] alloc_q;
+  reg [BT_DEPTH-1:0] aborted_q;
+  reg [BT_DEPTH*CSLOT_W-1:0] cslot_q;
+  reg [CSLOT_N*OWED_W-1:0] owed_q;
+
+  wire [BT_DEPTH-1:0] one = {{(BT_DEPTH - 1) {1'b0}}, 1'b1};
+  wire [BT_DEPTH-1:0] commit_hot = commit_valid ? (one << commit_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] release_hot = ro_gs_release_valid ? (one << ro_gs_release_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] abort_hot = gs_abort_valid ? (one << gs_abort_tag) : {BT_DEPTH{1'b0}};
+  wire released_live = ro_gs_release_valid && alloc_q[ro_gs_release_tag];
+  wire [CSLOT_W-1:0] released_cslot = cslot_q[ro_gs_release_tag*CSLOT_W+:CSLOT_W];
+
+  // A released entry owes one code slot use, and so does a rejected grant.
+  reg [CSLOT_N*OWED_W-1:0] owed_next;
+  integer c;
+
+  always @* begin
+    owed_next = owed_q;
+    for (c = 0; c < CSLOT_N; c = c + 1) begin
+      owed_next[c*OWED_W+:OWED_W] = owed_q[c*OWED_W+:OWED_W]
+          + (released_live && (released_cslot == CSLOT_W'(c)))
+          + (accept_giveback_valid && (accept_giveback_slot == CSLOT_W'(c)))
+          - (gs_ct_release_valid && (gs_ct_release_slot == CSLOT_W'(c)));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q   <= {BT_DEPTH{1'b0}};
+      aborted_q <= {BT_DEPTH{1'b0}};
+      owed_q    <= {(CSLOT_N * OWED_W) {1'b0}};
+    end else begin
+      alloc_q   <= (alloc_q & ~release_hot) | commit_hot;
+      aborted_q <= (aborted_q | abort_hot) & ~release_hot;
+      owed_q    <= owed_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit_valid) cslot_q[commit_tag*CSLOT_W+:CSLOT_W] <= commit_cslot;
+  end
+
+  // allocation and release
+  entry_allocated_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_valid || !alloc_q[commit_tag]);
+
+  // From the decision on, the free tag search has seen the previous commit.
+  wire accept_late = (accept_state >= 3'd2) && (accept_state <= 3'd5);
+
+  free_tag_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !accept_late || (free_valid && !alloc_q[commit_tag]));
+
+  entry_map :
+  assert property (@(posedge clk) disable iff (!rst_n) table_alloc == alloc_q);
+
+  entry_count :
+  assert property (@(posedge clk) disable iff (!rst_n) gs_rg_entries == BTCNT_W'($countones(
+      alloc_q
+  )));
+
+  use_returned_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gs_ct_release_valid || (owed_q[gs_ct_release_slot*OWED_W+:OWED_W] != 0));
+
+  // The table counts the uses still to give back, one cycle after a release.
+  genvar k;
+
+  generate
+    for (k = 0; k < BT_DEPTH; k = k + 1) begin : g_entry
+      entry_cslot_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !alloc_q[k] || (entry_cslots[k*CSLOT_W+:CSLOT_W] == cslot_q[k*CSLOT_W+:CSLOT_W]));
+    end
+  endgenerate
+
+  generate
+    for (k = 0; k < CSLOT_N; k = k + 1) begin : g_cslot
+      use_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          owed_q[k*OWED_W+:OWED_W] == uses[k*USES_W+:USES_W]
+              + (return_valid && (return_slot == CSLOT_W'(k)))
+              + (gs_ct_release_valid && (gs_ct_release_slot == CSLOT_W'(k))));
+
+      use_count_bounded :
+      assert property (@(posedge clk) disable iff (!rst_n) owed_q[k*OWED_W+:OWED_W] <= BT_DEPTH + 1);
+    end
+  endgenerate
+
+  // abort broadcast
+  abort_names_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) !gs_abort_valid || alloc_q[gs_abort_tag]);
+
+  abort_once_per_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) !gs_abort_valid || !aborted_q[gs_abort_tag]);
+
+  aborted_map :
+  assert property (@(posedge clk) disable iff (!rst_n) gs_tag_aborted == aborted_q);
+
+  // An abort is taken once per burst and is then pending, picked, broadcast
+  // or done, one stage at a time.
+  wire [BT_DEPTH-1:0] picked = pick_valid ? (one << pick_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] sent = abort_hot;
+
+  abort_taken_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (abort_taken & ~alloc_q) == 0);
+
+  abort_stages_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((abort_pending | (sent & alloc_q) | aborted_q) & ~abort_taken) == 0);
+
+  abort_stages_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((abort_pending & (picked | sent | aborted_q)) | (picked & (sent | aborted_q)) |
+       (sent & aborted_q)) == 0);
+
+endmodule
+
+bind nh_gs nh_gs_table_sva #(
+    .ZMAX(ZMAX)
+) u_nh_gs_table_sva (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .commit_valid         (commit_valid),
+    .commit_tag           (table_free_tag),
+    .commit_cslot         (commit_cslot),
+    .accept_giveback_valid(accept_giveback_valid),
+    .accept_giveback_slot (accept_giveback_slot),
+    .table_alloc          (table_alloc),
+    .gs_rg_entries        (gs_rg_entries),
+    .gs_ct_release_valid  (gs_ct_release_valid),
+    .gs_ct_release_slot   (gs_ct_release_slot),
+    .gs_abort_valid       (gs_abort_valid),
+    .gs_abort_tag         (gs_abort_tag),
+    .gs_tag_aborted       (gs_tag_aborted),
+    .ro_gs_release_valid  (ro_gs_release_valid),
+    .ro_gs_release_tag    (ro_gs_release_tag),
+    .accept_state         (u_accept.state_q),
+    .free_valid           (table_free_valid),
+    .entry_cslots         (u_table.cslot_entries),
+    .abort_taken          (u_abort.taken_q),
+    .abort_pending        (u_abort.pending_q),
+    .pick_valid           (u_abort.abort_pick_valid),
+    .pick_tag             (abort_pick_tag),
+    .uses                 (u_table.uses_q),
+    .return_valid         (u_table.release_s1_q),
+    .return_slot          (u_table.release_slot_s1_q)
 );

@@ -180,6 +180,9 @@ module nh_ig_asm_sva #(
 
 endmodule
 
+// The proofs read this file at their own sizes, where these checkers do not fit.
+`ifndef FORMAL
+
 bind nh_ig nh_ig_sva #(
     .ZMAX   (ZMAX),
     .ENGINES(ENGINES)
@@ -218,4 +221,165 @@ bind nh_ig_asm nh_ig_asm_sva #(
     .par_word  (ig_par_word_s5),
     .part_word (wq_part_word_q),
     .count     (wq_count_q)
+);
+
+`endif
+
+// Slot ownership and arrival order, against a shadow of the slots that
+// follows only the unit's inputs. It is also the property set of the ingest
+// slot proof.
+module nh_ig_slots_sva #(
+    parameter ZMAX = 64
+) (
+    clk,
+    rst_n,
+    ig_alloc_valid,
+    ig_alloc_slot0,
+    ig_alloc_slot1,
+    ig_alloc_tag0,
+    ig_alloc_tag1,
+    gs_tag_aborted,
+    sc_ig_admit,
+    dc_ig_release_valid,
+    dc_ig_release_slot,
+    ig_slot_free,
+    ig_sc_head_valid,
+    ig_sc_head_slot,
+    ig_sc_head_tag,
+    ig_slot_tags
+);
+
+  `include "nh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [1:0] ig_alloc_valid;
+  input wire [ISLOT_W-1:0] ig_alloc_slot0;
+  input wire [ISLOT_W-1:0] ig_alloc_slot1;
+  input wire [TAG_W-1:0] ig_alloc_tag0;
+  input wire [TAG_W-1:0] ig_alloc_tag1;
+  input wire [BT_DEPTH-1:0] gs_tag_aborted;
+  input wire sc_ig_admit;
+  input wire dc_ig_release_valid;
+  input wire [ISLOT_W-1:0] dc_ig_release_slot;
+  input wire [ING_SLOTS-1:0] ig_slot_free;
+  input wire ig_sc_head_valid;
+  input wire [ISLOT_W-1:0] ig_sc_head_slot;
+  input wire [TAG_W-1:0] ig_sc_head_tag;
+  input wire [ING_SLOTS*TAG_W-1:0] ig_slot_tags;
+
+  // shadow slots
+  // A slot is pending from allocation until it is admitted or its burst is
+  // aborted, and owned from admission until the decoder releases it.
+  reg [ING_SLOTS-1:0] pend_q;
+  reg [ING_SLOTS-1:0] own_q;
+  reg [ING_SLOTS*TAG_W-1:0] tag_q;
+  reg [ING_SLOTS*ING_SLOTS-1:0] before_q;
+
+  wire [ING_SLOTS-1:0] one = {{(ING_SLOTS - 1) {1'b0}}, 1'b1};
+  wire [ING_SLOTS-1:0] alloc0 = ig_alloc_valid[0] ? (one << ig_alloc_slot0) : {ING_SLOTS{1'b0}};
+  wire [ING_SLOTS-1:0] alloc1 = ig_alloc_valid[1] ? (one << ig_alloc_slot1) : {ING_SLOTS{1'b0}};
+  wire admit_valid = sc_ig_admit && ig_sc_head_valid;
+  wire [ING_SLOTS-1:0] admit = admit_valid ? (one << ig_sc_head_slot) : {ING_SLOTS{1'b0}};
+  wire [ING_SLOTS-1:0] freed = dc_ig_release_valid ? (one << dc_ig_release_slot) : {ING_SLOTS{1'b0}};
+  reg [ING_SLOTS-1:0] drop;
+  reg [ING_SLOTS-1:0] older_pending;
+  reg [ING_SLOTS*ING_SLOTS-1:0] before_next;
+  integer i;
+  integer j;
+
+  always @* begin
+    for (i = 0; i < ING_SLOTS; i = i + 1) begin
+      drop[i] = pend_q[i] && gs_tag_aborted[tag_q[i*TAG_W+:TAG_W]] && !admit[i];
+      older_pending[i] = 1'b0;
+      for (j = 0; j < ING_SLOTS; j = j + 1) begin
+        if (pend_q[j] && before_q[j*ING_SLOTS+i]) older_pending[i] = 1'b1;
+      end
+    end
+  end
+
+  // A new codeword comes after every codeword still pending, and the second
+  // of a cycle after the first.
+  always @* begin
+    before_next = before_q;
+    for (i = 0; i < ING_SLOTS; i = i + 1) begin
+      for (j = 0; j < ING_SLOTS; j = j + 1) begin
+        if (alloc0[j] || alloc1[j]) before_next[i*ING_SLOTS+j] = pend_q[i] && !admit[i] && !drop[i];
+        if (alloc0[i]) before_next[i*ING_SLOTS+j] = alloc1[j];
+        if (alloc1[i]) before_next[i*ING_SLOTS+j] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q   <= {ING_SLOTS{1'b0}};
+      own_q    <= {ING_SLOTS{1'b0}};
+      before_q <= {(ING_SLOTS * ING_SLOTS) {1'b0}};
+    end else begin
+      pend_q   <= (pend_q & ~admit & ~drop) | alloc0 | alloc1;
+      own_q    <= (own_q | admit) & ~freed;
+      before_q <= before_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < ING_SLOTS; i = i + 1) begin
+      if (alloc0[i]) tag_q[i*TAG_W+:TAG_W] <= ig_alloc_tag0;
+      if (alloc1[i]) tag_q[i*TAG_W+:TAG_W] <= ig_alloc_tag1;
+    end
+  end
+
+  // arrival order
+  genvar k;
+
+  head_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ig_sc_head_valid || pend_q[ig_sc_head_slot]);
+
+  head_not_skipping :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ig_sc_head_valid || !older_pending[ig_sc_head_slot]);
+
+  head_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ig_sc_head_valid || (ig_sc_head_tag == tag_q[ig_sc_head_slot*TAG_W+:TAG_W]));
+
+  // ownership, and no slot freed while its codeword is pending or owned
+  generate
+    for (k = 0; k < ING_SLOTS; k = k + 1) begin : g_slot
+      slot_busy_exactly :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ig_slot_free[k] == !(pend_q[k] || own_q[k]));
+
+      slot_single_owner :
+      assert property (@(posedge clk) disable iff (!rst_n) !(pend_q[k] && own_q[k]));
+
+      slot_tag_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(pend_q[k] || own_q[k]) || (ig_slot_tags[k*TAG_W+:TAG_W] == tag_q[k*TAG_W+:TAG_W]));
+    end
+  endgenerate
+
+endmodule
+
+bind nh_ig_slots nh_ig_slots_sva #(
+    .ZMAX(ZMAX)
+) u_nh_ig_slots_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ig_alloc_valid     (ig_alloc_valid),
+    .ig_alloc_slot0     (ig_alloc_slot0),
+    .ig_alloc_slot1     (ig_alloc_slot1),
+    .ig_alloc_tag0      (ig_alloc_cwd0[CWD_TAG_LSB+:TAG_W]),
+    .ig_alloc_tag1      (ig_alloc_cwd1[CWD_TAG_LSB+:TAG_W]),
+    .gs_tag_aborted     (gs_tag_aborted),
+    .sc_ig_admit        (sc_ig_admit),
+    .dc_ig_release_valid(dc_ig_release_valid),
+    .dc_ig_release_slot (dc_ig_release_slot),
+    .ig_slot_free       (ig_slot_free),
+    .ig_sc_head_valid   (ig_sc_head_valid),
+    .ig_sc_head_slot    (ig_sc_head_slot),
+    .ig_sc_head_tag     (ig_sc_head_cwd[CWD_TAG_LSB+:TAG_W]),
+    .ig_slot_tags       (ig_slot_tags)
 );

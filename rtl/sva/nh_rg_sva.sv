@@ -161,6 +161,9 @@ module nh_rg_onu_sva (
 
 endmodule
 
+// The proofs read this file, and these checkers are not in their form.
+`ifndef FORMAL
+
 bind nh_rg nh_rg_sva u_rg_sva (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -199,4 +202,59 @@ bind nh_rg_onu nh_rg_onu_sva u_onu_sva (
     .ram_ce       (ram_ce),
     .ram_we       (ram_we),
     .rd_valid     (rd_valid)
+);
+
+`endif
+
+// Saturation and clear of one event counter, against the count one cycle
+// earlier. It is also the property set of the counter proof.
+module nh_rg_cnt_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        clear,
+    input wire        count_en,
+    input wire [31:0] count
+);
+
+  localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+
+  reg seen_q;
+  reg clear_q;
+  reg count_en_q;
+  reg [31:0] count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= 1'b0;
+      clear_q <= 1'b0;
+      count_en_q <= 1'b0;
+      count_q <= 32'd0;
+    end else begin
+      seen_q <= 1'b1;
+      clear_q <= clear;
+      count_en_q <= count_en;
+      count_q <= count;
+    end
+  end
+
+  count_from_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) seen_q || (count == 32'd0));
+
+  count_steps_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seen_q || clear_q || (count == count_q + {31'd0, count_en_q && (count_q != COUNT_MAX)}));
+
+  // the event of the clearing write is counted after the clear
+  count_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seen_q || !clear_q || (count == {31'd0, count_en_q}));
+
+endmodule
+
+bind nh_rg_cnt nh_rg_cnt_sva u_cnt_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .clear   (clear),
+    .count_en(count_en),
+    .count   (count)
 );

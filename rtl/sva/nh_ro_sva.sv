@@ -172,6 +172,9 @@ module nh_ro_sva (
 
 endmodule
 
+// The proofs read this file at their own sizes and cannot take these properties.
+`ifndef FORMAL
+
 bind nh_ro nh_ro_sva u_ro_sva (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -259,4 +262,291 @@ bind nh_ro_pages nh_ro_pages_sva u_pages_sva (
     .map_rd_valid  (map_rd_valid),
     .page_match    (page_match),
     .match_found   (match_found)
+);
+
+`endif
+
+// Delivery order, one record per codeword and single owners of descriptors
+// and pages, against shadows that follow the unit's ports. It is also the
+// property set of the reorder proof.
+module nh_ro_flow_sva #(
+    parameter ZMAX = 64
+) (
+    clk,
+    rst_n,
+    sc_ro_alloc_valid,
+    sc_ro_alloc_pages,
+    ro_sc_next_desc,
+    ro_sc_pages_free,
+    dc_ro_wr_valid,
+    dc_ro_wr_desc,
+    dc_ro_wr_page,
+    out_tvalid,
+    out_tready,
+    out_tdata,
+    out_tlast,
+    out_tuser,
+    out_tag,
+    ro_gs_release_valid,
+    ro_gs_release_tag,
+    fin_valid,
+    fin_desc,
+    page_wr_phys,
+    map_rd_valid,
+    map_rd_desc,
+    map_rd_page,
+    map_rd_phys,
+    desc_live,
+    desc_done,
+    desc_doomed,
+    desc_blocked,
+    desc_taken,
+    arec_valid,
+    discard_valid
+);
+
+  `include "nh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire sc_ro_alloc_valid;
+  input wire [CWPAGE_W:0] sc_ro_alloc_pages;
+  input wire [DESC_W-1:0] ro_sc_next_desc;
+  input wire [PCNT_W-1:0] ro_sc_pages_free;
+  input wire dc_ro_wr_valid;
+  input wire [DESC_W-1:0] dc_ro_wr_desc;
+  input wire [CWPAGE_W-1:0] dc_ro_wr_page;
+  input wire out_tvalid;
+  input wire out_tready;
+  input wire [OUT_W-1:0] out_tdata;
+  input wire out_tlast;
+  input wire out_tuser;
+  input wire [TAG_W-1:0] out_tag;
+  input wire ro_gs_release_valid;
+  input wire [TAG_W-1:0] ro_gs_release_tag;
+  input wire fin_valid;
+  input wire [DESC_W-1:0] fin_desc;
+  input wire [PAGE_W-1:0] page_wr_phys;
+  input wire map_rd_valid;
+  input wire [DESC_W-1:0] map_rd_desc;
+  input wire [CWPAGE_W-1:0] map_rd_page;
+  input wire [PAGE_W-1:0] map_rd_phys;
+  input wire [RO_DESC-1:0] desc_live;
+  input wire [RO_DESC-1:0] desc_done;
+  input wire [RO_DESC-1:0] desc_doomed;
+  input wire [RO_DESC-1:0] desc_blocked;
+  input wire [RO_DESC-1:0] desc_taken;
+  input wire arec_valid;
+  input wire discard_valid;
+
+  // Every older complete descriptor can go first, with a record and at most
+  // 1 << CWPAGE_W pages of beats each, and each reserved page can hold the
+  // page memory for one cycle of unload writes.
+  localparam BEATS = PAGE_BITS / OUT_W;
+  localparam PROGRESS_CYCLES = (RO_DESC - 1) * (1 + (1 << CWPAGE_W) * BEATS) + RO_PAGES + 8;
+  localparam WAIT_W = $clog2(PROGRESS_CYCLES) + 1;
+
+  integer i;
+
+  // records per tag
+  // Every record that leaves carries the next index of its burst, and the
+  // burst is released only after the record flagged last.
+  reg [BT_DEPTH*IDX_W-1:0] next_q;
+  reg [BT_DEPTH-1:0] last_q;
+  reg in_packet_q;
+
+  wire fire = out_tvalid && out_tready;
+  wire record_fire = fire && out_tuser;
+  wire [IDX_W-1:0] record_index = out_tdata[REC_IDX_LSB+:IDX_W];
+  wire [IDX_W-1:0] expected_index = next_q[out_tag*IDX_W+:IDX_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_q <= {(BT_DEPTH * IDX_W) {1'b0}};
+      last_q <= {BT_DEPTH{1'b0}};
+      in_packet_q <= 1'b0;
+    end else begin
+      if (ro_gs_release_valid) begin
+        next_q[ro_gs_release_tag*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
+        last_q[ro_gs_release_tag] <= 1'b0;
+      end
+      if (record_fire) begin
+        next_q[out_tag*IDX_W+:IDX_W] <= record_index + 1'b1;
+        if (out_tdata[REC_LAST_BIT]) last_q[out_tag] <= 1'b1;
+      end
+      if (fire) in_packet_q <= !out_tlast;
+    end
+  end
+
+  record_in_index_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !record_fire || (record_index == expected_index));
+
+  record_before_last :
+  assert property (@(posedge clk) disable iff (!rst_n) !record_fire || !last_q[out_tag]);
+
+  release_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ro_gs_release_valid || last_q[ro_gs_release_tag]);
+
+  record_opens_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_tvalid || (out_tuser == !in_packet_q));
+
+  aborted_record_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(out_tvalid && out_tuser && out_tdata[REC_ABORTED_BIT]) || out_tlast);
+
+  // descriptors
+  // A descriptor is busy from admission until it is freed, and its page
+  // count is reserved for that time.
+  reg [RO_DESC-1:0] desc_busy_q;
+  reg [RO_DESC*(CWPAGE_W+1)-1:0] desc_pages_q;
+  reg [PCNT_W-1:0] reserved;
+
+  always @* begin
+    reserved = {PCNT_W{1'b0}};
+    for (i = 0; i < RO_DESC; i = i + 1) begin
+      if (desc_busy_q[i]) begin
+        reserved = reserved + PCNT_W'(desc_pages_q[i*(CWPAGE_W+1)+:CWPAGE_W+1]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_busy_q <= {RO_DESC{1'b0}};
+    end else begin
+      if (fin_valid) desc_busy_q[fin_desc] <= 1'b0;
+      if (sc_ro_alloc_valid) desc_busy_q[ro_sc_next_desc] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sc_ro_alloc_valid)
+      desc_pages_q[ro_sc_next_desc*(CWPAGE_W+1)+:CWPAGE_W+1] <= sc_ro_alloc_pages;
+  end
+
+  descriptor_single_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sc_ro_alloc_valid || !desc_busy_q[ro_sc_next_desc]);
+
+  descriptor_freed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !fin_valid || desc_busy_q[fin_desc]);
+
+  pages_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n) ro_sc_pages_free + reserved == RO_PAGES);
+
+  // pages
+  // Every page in use belongs to one page of one descriptor, and delivery
+  // finds exactly that page.
+  reg [RO_PAGES-1:0] page_busy_q;
+  reg [RO_PAGES*DESC_W-1:0] page_desc_q;
+  reg [RO_PAGES*CWPAGE_W-1:0] page_index_q;
+  reg [RO_PAGES-1:0] page_freed;
+  reg map_valid_q;
+  reg [DESC_W-1:0] map_desc_q;
+  reg [CWPAGE_W-1:0] map_page_q;
+
+  always @* begin
+    for (i = 0; i < RO_PAGES; i = i + 1) begin
+      page_freed[i] = fin_valid && page_busy_q[i] && (page_desc_q[i*DESC_W+:DESC_W] == fin_desc);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_busy_q <= {RO_PAGES{1'b0}};
+      map_valid_q <= 1'b0;
+    end else begin
+      page_busy_q <= page_busy_q & ~page_freed;
+      if (dc_ro_wr_valid) page_busy_q[page_wr_phys] <= 1'b1;
+      map_valid_q <= map_rd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dc_ro_wr_valid) begin
+      page_desc_q[page_wr_phys*DESC_W+:DESC_W] <= dc_ro_wr_desc;
+      page_index_q[page_wr_phys*CWPAGE_W+:CWPAGE_W] <= dc_ro_wr_page;
+    end
+    map_desc_q <= map_rd_desc;
+    map_page_q <= map_rd_page;
+  end
+
+  page_single_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dc_ro_wr_valid || ((page_wr_phys < RO_PAGES) && !page_busy_q[page_wr_phys]));
+
+  page_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !map_valid_q || (page_busy_q[map_rd_phys] &&
+                       (page_desc_q[map_rd_phys*DESC_W+:DESC_W] == map_desc_q) &&
+                       (page_index_q[map_rd_phys*CWPAGE_W+:CWPAGE_W] == map_page_q)));
+
+  // progress
+  // A complete descriptor whose predecessor has left is taken for delivery
+  // within PROGRESS_CYCLES cycles in which the sink is ready. Cycles spent on
+  // aborted records and discards are not counted, because aborts have no
+  // bound in number.
+  wire [RO_DESC-1:0] deliverable = desc_live & desc_done & ~desc_doomed & ~desc_blocked & ~desc_taken;
+  wire counted = out_tready && !arec_valid && !discard_valid;
+  reg [RO_DESC*WAIT_W-1:0] wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= {(RO_DESC * WAIT_W) {1'b0}};
+    end else begin
+      for (i = 0; i < RO_DESC; i = i + 1) begin
+        if (!deliverable[i]) wait_q[i*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+        else if (counted) wait_q[i*WAIT_W+:WAIT_W] <= wait_q[i*WAIT_W+:WAIT_W] + 1'b1;
+      end
+    end
+  end
+
+  genvar d;
+
+  generate
+    for (d = 0; d < RO_DESC; d = d + 1) begin : g_desc
+      delivery_progress :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wait_q[d*WAIT_W+:WAIT_W] < PROGRESS_CYCLES);
+    end
+  endgenerate
+
+endmodule
+
+bind nh_ro nh_ro_flow_sva #(
+    .ZMAX(ZMAX)
+) u_nh_ro_flow_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .sc_ro_alloc_valid  (sc_ro_alloc_valid),
+    .sc_ro_alloc_pages  (sc_ro_alloc_pages),
+    .ro_sc_next_desc    (ro_sc_next_desc),
+    .ro_sc_pages_free   (ro_sc_pages_free),
+    .dc_ro_wr_valid     (dc_ro_wr_valid),
+    .dc_ro_wr_desc      (dc_ro_wr_desc),
+    .dc_ro_wr_page      (dc_ro_wr_page),
+    .out_tvalid         (out_tvalid),
+    .out_tready         (out_tready),
+    .out_tdata          (out_tdata),
+    .out_tlast          (out_tlast),
+    .out_tuser          (out_tuser),
+    .out_tag            (u_out.out_tag_q),
+    .ro_gs_release_valid(ro_gs_release_valid),
+    .ro_gs_release_tag  (ro_gs_release_tag),
+    .fin_valid          (fin_valid_s1),
+    .fin_desc           (fin_desc_s1),
+    .page_wr_phys       (u_pages.next_page_q),
+    .map_rd_valid       (map_rd_valid),
+    .map_rd_desc        (map_rd_desc),
+    .map_rd_page        (map_rd_page),
+    .map_rd_phys        (map_rd_phys),
+    .desc_live          (desc_live_q),
+    .desc_done          (desc_done_q),
+    .desc_doomed        (desc_doomed_q),
+    .desc_blocked       (desc_blocked_q),
+    .desc_taken         (desc_taken_q),
+    .arec_valid         (arec_valid),
+    .discard_valid      (discard_valid_q)
 );
