@@ -113,6 +113,17 @@ equiv:
 
 .PHONY: equiv
 
+# formal proofs at small sizes, and the deliberate faults that each must catch
+FORMAL_JOBS ?= 2
+
+formal:
+	$(PYTHON) formal/run.py --jobs $(FORMAL_JOBS)
+
+formal-faults:
+	$(PYTHON) formal/run.py --faults --jobs $(FORMAL_JOBS)
+
+.PHONY: formal formal-faults
+
 # synthesis
 # make synth maps every distinct module of the full-size design once: the
 # units, the decoder's sub-units and the ingest assembly engine on their own,
