@@ -73,26 +73,38 @@ Proofs
        record is a packet of its own, a descriptor and a page each have one
        owner, reserved pages are accounted, and delivery reads exactly the
        page that was written for that descriptor and page index.
-     - smtbmc, bounded to 28 cycles
+     - smtbmc, bounded to 18 cycles
+   * - ``ro_reach``
+     - ``nh_ro``, 2 tags, 2 descriptors, 2 pages
+     - Covers: a second codeword of a burst is admitted, a normal record with
+       index 1 and an aborted record leave, a payload beat ends a packet, and
+       a burst is released. This shows that the assumptions leave room for
+       traffic.
+     - smtbmc cover, 17 cycles
    * - ``ro_progress``
      - ``nh_ro``, 2 tags, 2 descriptors, 2 pages
-     - The properties of ``ro_flow``, and delivery progress (below).
-     - smtbmc, bounded to 28 cycles
+     - Delivery progress (below).
+     - smtbmc, bounded to 30 cycles
 
 The use counts of ``gs_uses`` pass no induction, because only the grant rate
 bounds them, so they are checked to a depth. The reorder proofs are bounded
 because abc pdr had proved none of their properties when it was stopped after
-about seven minutes.
+about seven minutes. Their depth is short: the first record leaves about 12
+cycles after reset, and each further cycle of depth roughly doubles the run
+time from 17 cycles on, so ``ro_flow`` sees about two codewords per burst.
+The first descriptor completes about 6 cycles after reset, so a wait of the
+full progress bound fits well inside the depth of ``ro_progress``.
 
 A complete descriptor whose predecessor in its burst has left is taken for
 delivery within ``PROGRESS_CYCLES`` cycles in which the sink is ready:
-``(RO_DESC - 1) * (1 + 2^CWPAGE_W * PAGE_BITS / 128) + RO_PAGES + 8``. Every
+``(RO_DESC - 1) * (1 + 2^CWPAGE_W * PAGE_BITS / 128) + RO_PAGES + 2``. Every
 older complete descriptor can go first with its record and pages, each
-reserved page can hold the page memory for a cycle of unload writes, and 8
-covers the pipeline from selection to the item queue. Cycles in which the
-front end emits aborted records or discards descriptors are not counted,
-because aborts have no bound in number. This is 15 cycles in the proof and
-1,703 at ``ZMAX=64`` with the full pool, where the simulations check it.
+reserved page can hold the page memory for a cycle of unload writes, and 2
+covers selection and the take. Cycles in which the front end emits aborted
+records or discards descriptors are not counted, because aborts have no bound
+in number. The bound is 9 cycles in ``ro_progress`` and 1,697 at ``ZMAX=64``
+with the full pool, where the simulations check it. ``ro_progress`` keeps only
+this property, which lets it reach 30 cycles.
 
 Assumptions
 -----------
@@ -154,8 +166,8 @@ are never switches in the product.
      - ``use_count``
    * - ``rg_count``
      - ``nh_rg_cnt.v``
-     - The counter does not saturate
-     - ``count_steps_once``
+     - The event of a clearing write is lost
+     - ``count_cleared``
    * - ``ro_flow``
      - ``nh_ro.v``
      - A new descriptor is never blocked behind its predecessor
@@ -171,6 +183,10 @@ are never switches in the product.
 
 Not covered
 -----------
+
+No fault was planted in the saturation of ``nh_rg_cnt``, because the counter
+saturates only after 2^32 events, which no search reaches. The unbounded
+proof covers that state all the same.
 
 The proofs do not cover ingest's cut and assembly engines, the correlator,
 the decoder, the scheduler, the code table or the per-ONU counters of the

@@ -25,6 +25,7 @@ module nh_ro_fv #(
     gs_ro_rd_onu,
     gs_ro_rd_cause,
     gs_ro_rd_cslot,
+    count_init,
     out_tready
 );
 
@@ -52,6 +53,7 @@ module nh_ro_fv #(
   input wire [ONU_W-1:0] gs_ro_rd_onu;
   input wire [CAUSE_W-1:0] gs_ro_rd_cause;
   input wire [CSLOT_W-1:0] gs_ro_rd_cslot;
+  input wire [BT_DEPTH*IDX_W-1:0] count_init;
   input wire out_tready;
 
   wire ro_sc_desc_avail;
@@ -69,10 +71,28 @@ module nh_ro_fv #(
   wire [OUT_W-1:0] ro_rg_rec;
 
   // sequencer model
-  // Each tag has a fixed codeword count for the whole proof. The aborted map
-  // follows the broadcast one cycle later and clears with the release, as in
-  // the sequencer, and the table read has one cycle of latency.
-  (* anyconst *) reg [BT_DEPTH*IDX_W-1:0] count_c;
+  // Each tag has a codeword count of at least one, taken in the reset cycle
+  // and kept for the whole proof. The aborted map follows the broadcast one
+  // cycle later and clears with the release, as in the sequencer, and the
+  // table read has one cycle of latency.
+  reg started_q = 1'b0;
+  reg [BT_DEPTH*IDX_W-1:0] count_c;
+  reg [BT_DEPTH-1:0] count_zero;
+  integer t;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+    if (!started_q) count_c <= count_init;
+  end
+
+  always @* begin
+    for (t = 0; t < BT_DEPTH; t = t + 1) count_zero[t] = (count_c[t*IDX_W+:IDX_W] == 0);
+  end
+
+  always @* begin
+    if (started_q) assume (count_zero == 0);
+  end
+
   reg [BT_DEPTH-1:0] gs_tag_aborted;
   reg [BT_DEPTH-1:0] aborted_before_q;
   reg [IDX_W-1:0] gs_ro_rd_count;
@@ -143,10 +163,6 @@ module nh_ro_fv #(
   );
 
   // reset in the first cycle only
-  reg started_q = 1'b0;
-
-  always @(posedge clk) started_q <= 1'b1;
-
   always @* begin
     if (!started_q)
       assume (!rst_n);
@@ -174,10 +190,7 @@ module nh_ro_fv #(
     end
   end
 
-  integer t;
-
   always @* begin
-    for (t = 0; t < BT_DEPTH; t = t + 1) assume (count_c[t*IDX_W+:IDX_W] != 0);
     if (sc_ro_alloc_valid) begin
       assume (alloc_index == admitted_q[alloc_tag*IDX_W+:IDX_W]);
       assume (alloc_index < alloc_count);
@@ -252,6 +265,25 @@ module nh_ro_fv #(
       assume (dc_ro_done_aborted || (written_q[dc_ro_done_desc*(1<<CWPAGE_W)+:(1<<CWPAGE_W)] ==
               ~({(1 << CWPAGE_W) {1'b1}} << pages_q[dc_ro_done_desc*(CWPAGE_W+1)+:CWPAGE_W+1])));
       assume (!(dc_ro_wr_valid && (dc_ro_wr_desc == dc_ro_done_desc)));
+    end
+  end
+
+  // reachable cases, so that the assumptions above leave room for traffic
+  reg  admitted_any_q;
+  wire record_fire = out_tvalid && out_tready && out_tuser;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) admitted_any_q <= 1'b0;
+    else if (sc_ro_alloc_valid) admitted_any_q <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (admitted_any_q && sc_ro_alloc_valid && (alloc_index == 1));
+      cover (record_fire && (out_tdata[REC_IDX_LSB+:IDX_W] == 1) && !out_tdata[REC_ABORTED_BIT]);
+      cover (record_fire && out_tdata[REC_ABORTED_BIT]);
+      cover (out_tvalid && out_tready && !out_tuser && out_tlast);
+      cover (ro_gs_release_valid);
     end
   end
 

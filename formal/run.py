@@ -59,24 +59,41 @@ RO_FILES = ["common/nh_ram_sp.v", "common/nh_ram_1r1w.v", "common/nh_fifo.v", "r
             "ro/nh_ro_out.v", "ro/nh_ro.v", "sva/nh_ro_sva.sv"]
 
 PROOFS = [
+    # longest first, so that two jobs finish together
     Proof(
-        name="ig_slots",
-        group="ingest slots: ownership, arrival order",
-        top="nh_ig_slots_fv",
-        files=["ig/nh_ig_slots.v", "sva/nh_ig_sva.sv"],
+        name="ro_flow",
+        group="reorder: order, one record each, single owners",
+        top="nh_ro_fv",
+        files=RO_FILES,
+        defs=SMALL_REORDER,
+        engine="smtbmc bitwuzla",
+        mode="bmc",
+        depth=18,
+        cuts=["nh_ro_pages/u_page_ram"],
     ),
     Proof(
-        name="gs_table",
-        group="burst table: allocation, release, aborts",
-        top="nh_gs_fv",
-        files=GS_FILES,
-        defs=SMALL_BURSTS,
-        engine="smtbmc yices",
-        depth=40,
-        cuts=GS_CUTS,
-        # the use counts pass no induction, because only the grant rate
-        # bounds them, and are checked to a depth by gs_uses
-        drop=["*u_nh_gs_table_sva.*use_*"],
+        name="ro_reach",
+        group="reorder: the assumptions leave room for traffic",
+        top="nh_ro_fv",
+        files=RO_FILES,
+        defs=SMALL_PROGRESS,
+        engine="smtbmc bitwuzla",
+        mode="cover",
+        depth=17,
+        cuts=["nh_ro_pages/u_page_ram"],
+    ),
+    Proof(
+        name="ro_progress",
+        group="reorder: delivery within its bound",
+        top="nh_ro_fv",
+        files=RO_FILES,
+        defs=SMALL_PROGRESS,
+        engine="smtbmc bitwuzla",
+        mode="bmc",
+        depth=30,
+        cuts=["nh_ro_pages/u_page_ram"],
+        # ro_flow checks the rest at the larger size
+        drop=["{top}/c:*u_nh_ro_flow_sva.* {top}/c:*delivery_progress* %d"],
     ),
     Proof(
         name="gs_uses",
@@ -90,32 +107,29 @@ PROOFS = [
         cuts=GS_CUTS,
     ),
     Proof(
+        name="gs_table",
+        group="burst table: allocation, release, aborts",
+        top="nh_gs_fv",
+        files=GS_FILES,
+        defs=SMALL_BURSTS,
+        engine="smtbmc yices",
+        depth=40,
+        cuts=GS_CUTS,
+        # the use counts pass no induction, because only the grant rate
+        # bounds them, and are checked to a depth by gs_uses
+        drop=["{top}/c:*u_nh_gs_table_sva.*use_*"],
+    ),
+    Proof(
+        name="ig_slots",
+        group="ingest slots: ownership, arrival order",
+        top="nh_ig_slots_fv",
+        files=["ig/nh_ig_slots.v", "sva/nh_ig_sva.sv"],
+    ),
+    Proof(
         name="rg_count",
         group="event counters: saturation, clear on write",
         top="nh_rg_cnt_fv",
         files=["rg/nh_rg_cnt.v", "sva/nh_rg_sva.sv"],
-    ),
-    Proof(
-        name="ro_flow",
-        group="reorder: order, one record each, single owners",
-        top="nh_ro_fv",
-        files=RO_FILES,
-        defs=SMALL_REORDER,
-        engine="smtbmc bitwuzla",
-        mode="bmc",
-        depth=28,
-        cuts=["nh_ro_pages/u_page_ram"],
-    ),
-    Proof(
-        name="ro_progress",
-        group="reorder: delivery within its bound",
-        top="nh_ro_fv",
-        files=RO_FILES,
-        defs=SMALL_PROGRESS,
-        engine="smtbmc bitwuzla",
-        mode="bmc",
-        depth=28,
-        cuts=["nh_ro_pages/u_page_ram"],
     ),
 ]
 
@@ -152,8 +166,8 @@ FAULTS = [
     Fault(
         proof="rg_count",
         file="rg/nh_rg_cnt.v",
-        old="end else if (count_en && (count_q != 32'hFFFF_FFFF)) begin",
-        new="end else if (count_en) begin",
+        old="count_q <= {31'd0, count_en};",
+        new="count_q <= 32'd0;",
     ),
     Fault(
         proof="ro_flow",
@@ -212,7 +226,7 @@ def write_sby(proof, work, rtl):
         f"read_slang -D FORMAL -I {include} -G ZMAX={proof.zmax} --top {proof.top} " + " ".join(sources),
         f"prep -top {proof.top}",
         *[f"cutpoint {cut}" for cut in proof.cuts],
-        *[f"chformal -assert -remove {proof.top}/c:{cells}" for cells in proof.drop],
+        *[f"chformal -assert -remove {cells.format(top=proof.top)}" for cells in proof.drop],
         lowering + "setundef -anyseq",
         "",
     ])
@@ -244,6 +258,8 @@ def run_one(proof, work, rtl):
 
 
 def depth_text(proof):
+    if proof.mode == "cover":
+        return f"cover, depth {proof.depth}"
     if proof.mode == "bmc":
         return f"bounded, depth {proof.depth}"
     if proof.engine.startswith("smtbmc"):
