@@ -61,6 +61,13 @@ Proofs
      - The code slot use of every released entry and rejected grant is given
        back once, never more.
      - smtbmc, bounded to 40 cycles
+   * - ``ig_reach``, ``gs_reach``
+     - as above
+     - Covers: two codewords start in one cycle, an admission with more than
+       one busy slot, an abort that drops a pending slot and a release in
+       ingest, and a commit, an abort and a returned code slot use in the
+       sequencer.
+     - smtbmc cover, 12 and 40 cycles
    * - ``rg_count``
      - ``nh_rg_cnt`` (every global and histogram counter)
      - A counter starts at zero, steps by one per event, holds at

@@ -149,4 +149,13 @@ module nh_gs_fv #(
     if (ro_gs_release_valid) assume (u_gs.table_alloc[ro_gs_release_tag]);
   end
 
+  // reachable cases, so that the assumptions above leave room for traffic
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (u_gs.commit_valid);
+      cover (gs_abort_valid);
+      cover (gs_ct_release_valid);
+    end
+  end
+
 endmodule

@@ -86,4 +86,14 @@ module nh_ig_slots_fv #(
     if (dc_ig_release_valid) assume (ig_slot_state[dc_ig_release_slot*2+:2] == SLOT_ADMIT);
   end
 
+  // reachable cases, so that the assumptions above leave room for traffic
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (ig_alloc_valid == 2'b11);
+      cover (sc_ig_admit && (ig_sc_level > 1));
+      cover (|u_slots.u_nh_ig_slots_sva.drop);
+      cover (dc_ig_release_valid);
+    end
+  end
+
 endmodule

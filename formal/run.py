@@ -120,6 +120,26 @@ PROOFS = [
         drop=["{top}/c:*u_nh_gs_table_sva.*use_*"],
     ),
     Proof(
+        name="gs_reach",
+        group="burst table: the assumptions leave room for traffic",
+        top="nh_gs_fv",
+        files=GS_FILES,
+        defs=SMALL_BURSTS,
+        engine="smtbmc yices",
+        mode="cover",
+        depth=40,
+        cuts=GS_CUTS,
+    ),
+    Proof(
+        name="ig_reach",
+        group="ingest slots: the assumptions leave room for traffic",
+        top="nh_ig_slots_fv",
+        files=["ig/nh_ig_slots.v", "sva/nh_ig_sva.sv"],
+        engine="smtbmc yices",
+        mode="cover",
+        depth=12,
+    ),
+    Proof(
         name="ig_slots",
         group="ingest slots: ownership, arrival order",
         top="nh_ig_slots_fv",
@@ -274,7 +294,7 @@ def run_proofs(proofs, jobs):
     ok = True
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for proof, (status, seconds, failed) in pool.map(task, proofs):
-            print(f"{proof.name:<12} {proof.group:<48} {proof.engine:<14} {depth_text(proof):<32} "
+            print(f"{proof.name:<12} {proof.group:<54} {proof.engine:<16} {depth_text(proof):<32} "
                   f"{status:<8} {seconds:6.0f} s", flush=True)
             for line in failed:
                 print(f"    {line}")
