@@ -510,7 +510,7 @@ module nh_ro_flow_sva #(
     for (d = 0; d < RO_DESC; d = d + 1) begin : g_desc
       delivery_progress :
       assert property (@(posedge clk) disable iff (!rst_n)
-          wait_q[d*WAIT_W+:WAIT_W] < PROGRESS_CYCLES);
+          wait_q[d*WAIT_W+:WAIT_W] < WAIT_W'(PROGRESS_CYCLES));
     end
   endgenerate
 
