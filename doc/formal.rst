@@ -94,11 +94,12 @@ Proofs
      - smtbmc, bounded to 30 cycles
 
 The use counts of ``gs_uses`` pass no induction, because only the grant rate
-bounds them, so they are checked to a depth. The reorder proofs are bounded
-because abc pdr had proved none of their properties when it was stopped after
-about seven minutes. Their depth is short: the first record leaves about 12
-cycles after reset, and each further cycle of depth roughly doubles the run
-time from 17 cycles on, so ``ro_flow`` sees about two codewords per burst.
+bounds them, so they are checked to a depth. The reorder proofs are bounded.
+An abc pdr run of an earlier form of ``ro_flow``, whose environment was later
+found to be too tight, had proved none of its properties after about seven
+minutes, and pdr has not been tried on the present one. The depth is short:
+the first record leaves about 12 cycles after reset and the run time grows
+steeply past 17 cycles, so ``ro_flow`` sees about two codewords per burst.
 The first descriptor completes about 6 cycles after reset, so a wait of the
 full progress bound fits well inside the depth of ``ro_progress``.
 
@@ -121,19 +122,19 @@ Assumptions
 
    * - Proof
      - Assumed about the inputs
-   * - ``ig_slots``
+   * - ``ig_slots``, ``ig_reach``
      - The cut allocates free slots only, two different ones in a cycle. The
        scheduler admits only the offered head. The decoder releases only an
        admitted slot. The aborted vector and the engines' completions are
        free.
-   * - ``gs_table``, ``gs_uses``
+   * - ``gs_table``, ``gs_uses``, ``gs_reach``
      - Reorder releases only an allocated tag. Grants, profiles, code slots,
        correlator and overflow events are free.
    * - ``rg_count``
      - None.
-   * - ``ro_flow``, ``ro_progress``
-     - Each tag has a codeword count of at least one, fixed for the proof,
-       which the table read returns one cycle later. Codewords of a burst are
+   * - ``ro_flow``, ``ro_reach``, ``ro_progress``
+     - Each tag has a codeword count of at least one, taken in the reset
+       cycle and kept, which the table read returns one cycle later. Codewords of a burst are
        admitted in index order from 0 below the count, flagged last on the
        final one. A burst is aborted at most once until its release, and the
        aborted map follows the broadcast as the sequencer keeps it.

@@ -195,7 +195,6 @@ module nh_ro_fv #(
       assume (alloc_index == admitted_q[alloc_tag*IDX_W+:IDX_W]);
       assume (alloc_index < alloc_count);
       assume (sc_ro_alloc_cwd[CWD_LAST_LSB] == (alloc_index == alloc_count - 1'b1));
-      assume (sc_ro_alloc_cwd[CWD_BURST_LSB+:BURST_W] == alloc_tag);
     end
     if (gs_abort_valid) assume (!abort_seen_q[gs_abort_tag]);
   end
