@@ -361,8 +361,8 @@ Each of the 64 column slices holds the posteriors of its column for the four
 slots, rotated by the shift of the last row that touched the column, with a
 per-slot record of that rotation. A lifting size below ``ZMAX`` is stored
 Z-periodic: load writes each column's ``Z`` values ``ZMAX / Z`` times over, so
-a rotation by any amount is a plain ``ZMAX``-entry barrel shift (one 2:1 stage
-per shift bit) that needs no knowledge of ``Z``, and the replicas stay equal
+a rotation by any amount is a plain ``ZMAX``-entry barrel shift (one four-way
+stage per two shift bits) that needs no knowledge of ``Z``, and the replicas stay equal
 through every row. The check nodes at and above ``Z`` compute the same messages
 as their originals, and the ``Z`` mask keeps them out of the parity and the
 sign-change checks. Unload reads the first ``Z`` entries.

@@ -127,9 +127,18 @@ module nh_dc_col #(
     shift_s4  <= shift_s3;
   end
 
-  // stage 1 rotate
-  wire [ZMAX*P_W-1:0] post_rd = post_q[s1_slot];
+  // stage 1 read and rotate
+  wire [DEC_SLOTS-1:0] s1_pick = {{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << s1_slot;
+  reg [ZMAX*P_W-1:0] post_rd;
   wire [ZMAX*P_W-1:0] post_rot;
+  integer rd;
+
+  always @(*) begin
+    post_rd = {(ZMAX * P_W) {1'b0}};
+    for (rd = 0; rd < DEC_SLOTS; rd = rd + 1) begin
+      post_rd = post_rd | ({(ZMAX * P_W) {s1_pick[rd]}} & post_q[rd]);
+    end
+  end
 
   nh_ct_rot #(
       .ZMAX (ZMAX),
@@ -150,10 +159,9 @@ module nh_dc_col #(
 
   for (z = 0; z < ZMAX; z = z + 1) begin : g_sub
     wire [P_W-1:0] post = post_rot[z*P_W+:P_W];
-    wire [MAG_W-1:0] old_mag = s1_old_mag[z*MAG_W+:MAG_W];
-    wire [P_W:0] old_msg = s1_old_sign[z] ? -{{(P_W + 1 - MAG_W) {1'b0}}, old_mag} :
-        {{(P_W + 1 - MAG_W) {1'b0}}, old_mag};
-    wire signed [P_W:0] diff = {post[P_W-1], post} - old_msg;
+    wire add_old = s1_old_sign[z];
+    wire [P_W:0] old_term = {(P_W + 1) {!add_old}} ^ {{(P_W + 1 - MAG_W) {1'b0}}, s1_old_mag[z*MAG_W+:MAG_W]};
+    wire signed [P_W:0] diff = {post[P_W-1], post} + old_term + {{P_W{1'b0}}, !add_old};
     wire over = diff > SAT_HIGH;
     wire under = diff < SAT_LOW;
     wire [MIN_W-1:0] low = diff[MIN_W-1:0];
@@ -187,23 +195,23 @@ module nh_dc_col #(
   assign s4_sgnq = sgnq_s4;
 
   // stage 4 add of the new message
-  // The new message has the sign of Q unless the sign product is set, so the
-  // sum is a saturating magnitude add or a plain magnitude difference.
+  // The new message has the sign of Q unless the sign product is set, so one
+  // adder forms |Q| + m (saturated) or |Q| - m, and the sign of Q is applied
+  // last. A rotate-back row adds nothing.
   wire [ZMAX*P_W-1:0] post_wr;
   wire [ZMAX-1:0] flip_s4;
 
   for (z = 0; z < ZMAX; z = z + 1) begin : g_add
-    wire [MIN_W:0] mag = {1'b0, mag_s4[z*MIN_W+:MIN_W]};
     wire [MIN_W:0] msg = s4_rot ? {(MIN_W + 1) {1'b0}} :
         {{(MIN_W + 1 - MAG_W) {1'b0}}, s4_new_mag[z*MAG_W+:MAG_W]};
-    wire [MIN_W:0] sum = mag + msg;
-    wire [MIN_W:0] diff = mag - msg;
-    wire same = !s4_prod[z] || s4_rot;
-    wire [MIN_W-1:0] out_mag = same ? (sum[MIN_W] ? MAG_SAT : sum[MIN_W-1:0]) :
-        diff[MIN_W] ? -diff[MIN_W-1:0] : diff[MIN_W-1:0];
-    wire out_neg = same ? sgnq_s4[z] : diff[MIN_W] ? !sgnq_s4[z] : sgnq_s4[z] && (diff != 0);
+    wire opposite = s4_prod[z] && !s4_rot;
+    wire [MIN_W:0] total = {1'b0, mag_s4[z*MIN_W+:MIN_W]} + ({(MIN_W + 1) {opposite}} ^ msg) +
+        {{MIN_W{1'b0}}, opposite};
+    wire [P_W-1:0] size = opposite ? total : total[MIN_W] ? {1'b0, MAG_SAT} : total;
+    wire [P_W-1:0] post = sgnq_s4[z] ? -size : size;
+    wire out_neg = opposite ? post[P_W-1] : sgnq_s4[z];
 
-    assign post_wr[z*P_W+:P_W] = out_neg ? -{1'b0, out_mag} : {1'b0, out_mag};
+    assign post_wr[z*P_W+:P_W] = post;
     assign flip_s4[z] = s4_zmask[z] && (out_neg != sgnp_s4[z]);
   end
 
@@ -226,11 +234,22 @@ module nh_dc_col #(
     assign chan_ld[z] = llr[LLR_W-1];
   end
 
-  // storage write: stage 4 and load never meet on one slot
+  // storage write
+  // Each slot takes the load, the stage 4 result or its own value as an AND-OR
+  // of one-hot selects, which maps to one complex gate per bit. A load wins
+  // over stage 4 on the same slot, although the two never meet there.
+  wire [DEC_SLOTS-1:0] ld_pick = {{(DEC_SLOTS - 1) {1'b0}}, ld_we} << ld_slot;
+  wire [DEC_SLOTS-1:0] s4_pick = {{(DEC_SLOTS - 1) {1'b0}}, s4_moves} << s4_slot;
+  wire [DEC_SLOTS-1:0] wr_pick = s4_pick & ~ld_pick;
+  wire [DEC_SLOTS-1:0] hold_pick = ~(s4_pick | ld_pick);
+  integer wr;
+
   always @(posedge clk) begin
-    if (s4_moves) post_q[s4_slot] <= post_wr;
-    if (ld_we) post_q[ld_slot] <= post_ld;
-    if (ld_we) chan_q[ld_slot] <= chan_ld;
+    for (wr = 0; wr < DEC_SLOTS; wr = wr + 1) begin
+      post_q[wr] <= ({(ZMAX * P_W) {ld_pick[wr]}} & post_ld) | ({(ZMAX * P_W) {wr_pick[wr]}} & post_wr) |
+          ({(ZMAX * P_W) {hold_pick[wr]}} & post_q[wr]);
+      chan_q[wr] <= ({ZMAX{ld_pick[wr]}} & chan_ld) | ({ZMAX{!ld_pick[wr]}} & chan_q[wr]);
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -243,12 +262,24 @@ module nh_dc_col #(
   end
 
   // unload read of the hard decisions and channel decisions
-  wire [ZMAX*P_W-1:0] post_ul = post_q[ul_slot];
+  wire [DEC_SLOTS-1:0] ul_pick = {{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << ul_slot;
+  reg [ZMAX*P_W-1:0] post_ul;
+  reg [ZMAX-1:0] chan_ul;
+  integer ul;
+
+  always @(*) begin
+    post_ul = {(ZMAX * P_W) {1'b0}};
+    chan_ul = {ZMAX{1'b0}};
+    for (ul = 0; ul < DEC_SLOTS; ul = ul + 1) begin
+      post_ul = post_ul | ({(ZMAX * P_W) {ul_pick[ul]}} & post_q[ul]);
+      chan_ul = chan_ul | ({ZMAX{ul_pick[ul]}} & chan_q[ul]);
+    end
+  end
 
   for (z = 0; z < ZMAX; z = z + 1) begin : g_unload
     assign ul_hard[z] = post_ul[z*P_W+P_W-1];
   end
 
-  assign ul_chan = chan_q[ul_slot];
+  assign ul_chan = chan_ul;
 
 endmodule
