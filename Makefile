@@ -116,6 +116,16 @@ equiv:
 
 .PHONY: equiv
 
+# proof of the column slice against its version at revision COL_REV
+COL_REV ?=
+COL_EQUIV_ZMAX ?= 16
+
+equiv-col:
+	@test -n "$(COL_REV)" || { echo "error: set COL_REV to the reference revision" >&2; exit 1; }
+	$(PYTHON) dv/units/dc/col_equiv.py --rev $(COL_REV) --zmax $(COL_EQUIV_ZMAX)
+
+.PHONY: equiv-col
+
 # synthesis
 # make synth maps every distinct module of the full-size design once: the
 # units, the decoder's sub-units and the ingest assembly engine on their own,
