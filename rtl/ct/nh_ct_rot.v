@@ -26,9 +26,7 @@ module nh_ct_rot #(
   end
 
   // radix-4 shifter
-  // Each level is an AND-OR of four one-hot picks rather than two 2:1 levels,
-  // because the library has no multiplexer and the AND-OR maps to two
-  // complex gates per bit. An odd ZLOG_MAX leaves the last level one bit.
+  // An odd ZLOG_MAX leaves the last level one bit of the amount.
   wire [DATA_W-1:0] level_data[0:LEVELS];
 
   assign level_data[0] = data_in;

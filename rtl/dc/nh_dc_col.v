@@ -202,11 +202,11 @@ module nh_dc_col #(
   wire [ZMAX-1:0] flip_s4;
 
   for (z = 0; z < ZMAX; z = z + 1) begin : g_add
+    wire [MIN_W:0] mag = {1'b0, mag_s4[z*MIN_W+:MIN_W]};
     wire [MIN_W:0] msg = s4_rot ? {(MIN_W + 1) {1'b0}} :
         {{(MIN_W + 1 - MAG_W) {1'b0}}, s4_new_mag[z*MAG_W+:MAG_W]};
     wire opposite = s4_prod[z] && !s4_rot;
-    wire [MIN_W:0] total = {1'b0, mag_s4[z*MIN_W+:MIN_W]} + ({(MIN_W + 1) {opposite}} ^ msg) +
-        {{MIN_W{1'b0}}, opposite};
+    wire [MIN_W:0] total = mag + (opposite ? -msg : msg);
     wire [P_W-1:0] size = opposite ? total : total[MIN_W] ? {1'b0, MAG_SAT} : total;
     wire [P_W-1:0] post = sgnq_s4[z] ? -size : size;
     wire out_neg = opposite ? post[P_W-1] : sgnq_s4[z];
@@ -235,9 +235,8 @@ module nh_dc_col #(
   end
 
   // storage write
-  // Each slot takes the load, the stage 4 result or its own value as an AND-OR
-  // of one-hot selects, which maps to one complex gate per bit. A load wins
-  // over stage 4 on the same slot, although the two never meet there.
+  // A load wins over stage 4 on the same slot, although the two never meet
+  // there.
   wire [DEC_SLOTS-1:0] ld_pick = {{(DEC_SLOTS - 1) {1'b0}}, ld_we} << ld_slot;
   wire [DEC_SLOTS-1:0] s4_pick = {{(DEC_SLOTS - 1) {1'b0}}, s4_moves} << s4_slot;
   wire [DEC_SLOTS-1:0] wr_pick = s4_pick & ~ld_pick;
