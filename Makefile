@@ -98,6 +98,18 @@ target2: $(VENV_STAMP)
 	  --onus $(ONUS) --noisy $(NOISY) --bursts $(TARGET2_BURSTS) --jobs $(JOBS); status=$$?; \
 	grep -o "target 2.*" $(call TARGET_LOG,test_target2_isolation); exit $$status
 
+# coverage of the CI list on instrumented models, merged and checked against
+# dv/coverage_check/exclusions.csv; the figures are in build/coverage
+coverage: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --coverage --zmax $(ZMAX) --seed $(SEED) --onus $(ONUS) --noisy $(NOISY) \
+	  --jobs $(JOBS); status=$$?; \
+	$(VENV)/bin/python dv/coverage_check/report.py && exit $$status
+
+coverage-report: $(VENV_STAMP)
+	$(VENV)/bin/python dv/coverage_check/report.py
+
+.PHONY: coverage coverage-report
+
 # mutants, every row of the table unless MUTANT_UNITS names some units
 MUTANT_UNITS ?=
 
@@ -216,4 +228,4 @@ $(VENV_STAMP):
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/sim_zmax* $(BUILD)/sim_co $(BUILD)/sim_dc_zmax* $(BUILD)/syn $(BUILD)/mutants \
-	  $(BUILD)/blocks $(BUILD)/ci
+	  $(BUILD)/blocks $(BUILD)/ci $(BUILD)/coverage

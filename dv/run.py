@@ -115,6 +115,12 @@ BLOCKS = {
 }
 BLOCK_DIR = ROOT / "build" / "blocks"
 
+# Line, branch and cover-property coverage. The instrumented models have
+# folders of their own under COVERAGE_DIR, so that the mutants keep starting
+# from the plain ones.
+COVERAGE = ("--coverage-line", "--coverage-user")
+COVERAGE_DIR = ROOT / "build" / "coverage"
+
 print_lock = threading.Lock()
 
 
@@ -132,6 +138,8 @@ def parse_args():
     ap.add_argument("--noisy", type=int, default=4)
     ap.add_argument("--bursts", type=int, default=0, help="bursts of the target runs, 0 for their CI length")
     ap.add_argument("--full", action="store_true", help="full-length delineation run of the correlator unit")
+    ap.add_argument("--coverage", action="store_true",
+                    help="instrumented models in build/coverage, with a manifest of the coverage files")
     ap.add_argument("--jobs", type=int, default=int(os.environ.get("NH_JOBS", len(os.sched_getaffinity(0)))),
                     help="simulator processes at a time and compile jobs per build")
     return ap.parse_args()
@@ -269,10 +277,11 @@ class BlockBuild:
     the block's C++ compiles.
     """
 
-    def __init__(self, name, files, incdirs, params, jobs, opt):
+    def __init__(self, name, files, incdirs, params, jobs, opt, coverage=False):
         self.name = name
         cmd = ["verilator", "-cc", "--lib-create", name, "--top-module", name, "--assert",
                "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "--timescale", "1ns/1ps"]
+        cmd += COVERAGE if coverage else []
         cmd += [f"-G{key}={value}" for key, value in params.items()]
         waivers = RTL / "lint" / "nh_waivers.vlt"
         if waivers.exists():
@@ -338,13 +347,13 @@ class BlockBuild:
         return self.outcome[0]
 
 
-def start_blocks(sources, incdirs, params, jobs, opt):
+def start_blocks(sources, incdirs, params, jobs, opt, coverage=False):
     """Starts a build of each shared block that the sources contain; returns (sources, block builds).
 
     In the sources returned, the wrappers stand in place of the blocks' own files.
     """
     by_name = {Path(source).name: Path(source) for source in sources}
-    builds = [BlockBuild(name, [by_name[file] for file in files], incdirs, params, jobs, opt)
+    builds = [BlockBuild(name, [by_name[file] for file in files], incdirs, params, jobs, opt, coverage)
               for name, files in BLOCKS.items() if all(file in by_name for file in files)]
     replaced = {by_name[f"{block.name}.v"] for block in builds}
     return [source for source in sources if Path(source) not in replaced] + [block.wrapper for block in builds], builds
@@ -380,7 +389,8 @@ def carry_objects(earlier, build_dir):
     return unchanged
 
 
-def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log_name="build.log", earlier=None):
+def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log_name="build.log", earlier=None,
+          coverage=False):
     """Verilate and compile a model for cocotb; returns (error or None, text for the log).
 
     An unchanged build is reused: the stamp holds a digest of the commands,
@@ -392,12 +402,13 @@ def build(top, sources, incdirs, build_dir, params, jobs, extra=(), opt=OPT, log
 
     libs = cocotb_config.libs_dir
     build_dir = Path(build_dir)
-    sources, blocks = start_blocks(sources, incdirs, params, jobs, opt)
+    sources, blocks = start_blocks(sources, incdirs, params, jobs, opt, coverage)
     cmd = ["verilator", "-cc", "--exe", "-Mdir", str(build_dir), "--top-module", top, "--vpi",
            "--prefix", "Vtop", "-o", top,
            "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
            "--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "--timescale", "1ns/1ps"]
     cmd += [f"-G{name}={value}" for name, value in params.items()]
+    cmd += COVERAGE if coverage else []
     waivers = RTL / "lint" / "nh_waivers.vlt"
     if waivers.exists():
         cmd.append(str(waivers))
@@ -497,6 +508,8 @@ def simulate(top, build_dir, test_dir, module, name, seed, plusargs, env, slots,
     test_dir.mkdir(parents=True, exist_ok=True)
     xml = test_dir / "results.xml"
     xml.unlink(missing_ok=True)
+    for stale in ("coverage.dat", "coverage_top.xml"):
+        (test_dir / stale).unlink(missing_ok=True)
     note = ""
     with slots:
         start = time.time()
@@ -527,8 +540,11 @@ def simulate(top, build_dir, test_dir, module, name, seed, plusargs, env, slots,
 class Context:
     """Shared limits of one run: memory for builds, simulator processes, compile jobs."""
 
-    def __init__(self, jobs, build_jobs=None, timeout=None):
+    def __init__(self, jobs, build_jobs=None, timeout=None, coverage=False):
         self.jobs = max(1, jobs)
+        self.coverage = coverage
+        # (model, test case, folder) of every simulation
+        self.simulated = []
         self.build_jobs = build_jobs or self.jobs
         self.timeout = timeout
         self.gate = MemoryGate()
@@ -542,7 +558,8 @@ class Context:
         try:
             start = time.time()
             problem, note = build(top, sources, incdirs, build_dir, *args, jobs=self.build_jobs,
-                                  earlier=self.earlier.get(Path(build_dir).resolve()), **kwargs)
+                                  earlier=self.earlier.get(Path(build_dir).resolve()), coverage=self.coverage,
+                                  **kwargs)
             return problem, note, time.time() - start
         finally:
             self.gate.give(need)
@@ -551,6 +568,7 @@ class Context:
         """cases: (module, name) pairs, each in its own process; returns {name: (ok, msg, seconds)}."""
         def one(case):
             module, name = case
+            self.simulated.append((top, name, Path(run_dir) / name))
             return name, simulate(top, build_dir, Path(run_dir) / name, module, name, seed, plusargs, env,
                                   self.slots, self.timeout)
 
@@ -598,11 +616,27 @@ def run_model_tests():
     return [("model_tests", done.returncode == 0, f"pytest exit {done.returncode}")]
 
 
+def model_folder(ctx, name):
+    """The build folder of an instrumented model, or None for the runner's own folder."""
+    return COVERAGE_DIR / name if ctx.coverage else None
+
+
+def write_manifest(names, outcome, ctx):
+    """The tests asked for, their outcomes and the folder of every simulation, for dv/coverage_check/report.py."""
+    COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+    text = "tests " + " ".join(names) + "\n"
+    text += "".join(f"result {name} {'pass' if ok else 'known' if name in KNOWN_ISSUES else 'fail'}\n"
+                    for name, ok, _ in outcome)
+    text += "".join(f"case {top} {name} {folder.resolve()}\n" for top, name, folder in ctx.simulated)
+    (COVERAGE_DIR / "manifest.txt").write_text(text)
+
+
 def run_co(args, plusargs, ctx):
     import run_co
 
     name = "co_unit_full" if args.full else "co_unit"
-    ok, msg = run_co.run(ROOT, args.seed, full=args.full, plusargs=plusargs, ctx=ctx)
+    ok, msg = run_co.run(ROOT, args.seed, full=args.full, plusargs=plusargs, ctx=ctx,
+                         build_dir=model_folder(ctx, "sim_co"))
     return [(name, ok, msg)]
 
 
@@ -613,13 +647,16 @@ def run_dc(names, args, plusargs, ctx):
     # not hide the other decoder unit tests
     found = []
     if "dc_unit" in names:
-        ok, msg = run_dc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
+        ok, msg = run_dc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx,
+                             build_dir=model_folder(ctx, "sim_dc"))
         found.append(("dc_unit", ok, msg))
     if "dc_turnaround" in names:
-        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround"], plusargs=plusargs, ctx=ctx)
+        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround"], plusargs=plusargs, ctx=ctx,
+                             build_dir=model_folder(ctx, "sim_dc"))
         found.append(("dc_turnaround", ok, msg))
     if "dc_turnaround_decided" in names:
-        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround_decided"], plusargs=plusargs, ctx=ctx)
+        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround_decided"], plusargs=plusargs, ctx=ctx,
+                             build_dir=model_folder(ctx, "sim_dc"))
         found.append(("dc_turnaround_decided", ok, msg))
     return found
 
@@ -627,7 +664,7 @@ def run_dc(names, args, plusargs, ctx):
 def run_sc(args, plusargs, ctx):
     import run_sc
 
-    ok, msg = run_sc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
+    ok, msg = run_sc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx, build_dir=model_folder(ctx, "sim_sc"))
     return [("sc_unit", ok, msg)]
 
 
@@ -635,7 +672,9 @@ def main():
     args = parse_args()
     names = [n for n in re.split(r"[,\s]+", args.tests) if n] or list(CI_TESTS)
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{max(args.seed, 1)}"]
-    ctx = Context(args.jobs)
+    ctx = Context(args.jobs, coverage=args.coverage)
+    if args.coverage:
+        (COVERAGE_DIR / "manifest.txt").unlink(missing_ok=True)
     args.full = args.full or "co_unit_full" in names
 
     groups = []
@@ -643,7 +682,7 @@ def main():
         groups.append(run_selfcheck)
     top = [n for n in names if n.startswith("test_")]
     if top:
-        groups.append(lambda: run_top(top, args, plusargs, ctx))
+        groups.append(lambda: run_top(top, args, plusargs, ctx, build_dir=model_folder(ctx, f"sim_zmax{args.zmax}")))
     if "co_unit" in names or "co_unit_full" in names:
         groups.append(lambda: run_co(args, plusargs, ctx))
     if {"dc_unit", "dc_turnaround", "dc_turnaround_decided"} & set(names):
@@ -675,6 +714,8 @@ def main():
             print(f"FAIL {name}: {msg}")
     if known:
         print(f"{known} failing tests are listed known issues and do not fail the run")
+    if args.coverage:
+        write_manifest(names, outcome, ctx)
     print(f"{passed} passed, {failed} failed, {time.time() - start:.0f} s with {ctx.jobs} jobs")
     return 1 if failed else 0
 

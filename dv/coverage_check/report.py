@@ -1,0 +1,378 @@
+#!/usr/bin/env python3
+"""Merge the coverage of a test run and check it against the sign-off figures."""
+
+import argparse
+import csv
+import fnmatch
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+from xml.etree import ElementTree
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from run import CI_TESTS  # noqa: E402
+
+THRESHOLD = 90.0
+EXCLUSION_COLUMNS = ["kind", "target", "text", "reason"]
+EXCLUSION_KINDS = ("file", "line", "user", "bin")
+TESTS_WITHOUT_RTL = ("tlm_selfcheck", "model_tests")
+UNIT_MODELS = {"co_unit": "nh_co", "co_unit_full": "nh_co", "dc_unit": "nh_dc", "dc_turnaround": "nh_dc",
+               "dc_turnaround_decided": "nh_dc", "sc_unit": "nh_sc"}
+
+
+class Problem(Exception):
+    pass
+
+
+def parse_args():
+    ap = argparse.ArgumentParser(description=__doc__)
+    ap.add_argument("--manifest", type=Path, default=ROOT / "build" / "coverage" / "manifest.txt")
+    ap.add_argument("--exclusions", type=Path, default=HERE / "exclusions.csv")
+    ap.add_argument("--out", type=Path, default=ROOT / "build" / "coverage")
+    ap.add_argument("--any-tests", action="store_true", help="accept a run of other tests than the CI list")
+    return ap.parse_args()
+
+
+# inputs
+def read_manifest(path, any_tests):
+    """(tests asked for, [(model, case, folder)]) of the run that wrote the manifest."""
+    if not path.is_file():
+        raise Problem(f"no manifest at {path}, run the tests with coverage first")
+    asked, results, cases = [], {}, []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if words[:1] == ["tests"]:
+            asked = words[1:]
+        elif words[:1] == ["result"] and len(words) == 3:
+            results[words[1]] = words[2]
+        elif words[:1] == ["case"] and len(words) == 4:
+            cases.append((words[1], words[2], Path(words[3])))
+        else:
+            raise Problem(f"{path.name} line {number} not understood: {line!r}")
+    missing = [name for name in CI_TESTS if name not in asked]
+    if missing and not any_tests:
+        raise Problem(f"the run left out CI tests: {' '.join(missing)}")
+    failed = [name for name in asked if results.get(name) not in ("pass", "known")]
+    if failed:
+        raise Problem(f"tests failed or gave no result: {' '.join(failed)}")
+    models = {model for model, _, _ in cases}
+    tops = {case for model, case, _ in cases if model == "nh_top"}
+    silent = [name for name in asked if name not in TESTS_WITHOUT_RTL and
+              (name not in tops if name.startswith("test_") else UNIT_MODELS.get(name) not in models)]
+    if silent:
+        raise Problem(f"no simulation recorded for: {' '.join(silent)}")
+    return asked, cases
+
+
+def read_exclusions(path):
+    rows = []
+    with open(path, newline="") as handle:
+        reader = csv.DictReader(line for line in handle if not line.startswith("#"))
+        if reader.fieldnames != EXCLUSION_COLUMNS:
+            raise Problem(f"columns of {path.name} are {reader.fieldnames}, expected {EXCLUSION_COLUMNS}")
+        for number, row in enumerate(reader, 2):
+            if row["kind"] not in EXCLUSION_KINDS:
+                raise Problem(f"{path.name} row {number}: unknown kind {row['kind']!r}")
+            if not row["reason"].strip():
+                raise Problem(f"{path.name} row {number}: no reason")
+            row["used"] = 0
+            rows.append(row)
+    return rows
+
+
+def parse_points(dat):
+    """Points of a Verilator coverage file as dicts of its keys, with the count under 'count'."""
+    points = []
+    lines = dat.read_text(errors="replace").splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        raise Problem(f"{dat} is not a Verilator coverage file")
+    for number, line in enumerate(lines[1:], 2):
+        if not line.startswith("C '") or "' " not in line:
+            raise Problem(f"{dat.name} line {number} not understood: {line[:80]!r}")
+        body, count = line[3:].rsplit("' ", 1)
+        point = {}
+        for field in body.split("\x01")[1:]:
+            key, _, value = field.partition("\x02")
+            point[key] = value
+        for key in ("f", "l", "page"):
+            if key not in point:
+                raise Problem(f"{dat.name} line {number} has no {key} key")
+        point["count"] = int(count)
+        points.append(point)
+    return points
+
+
+def span(point):
+    """Source lines that a point stands for, as verilator_coverage --write-info counts them."""
+    lines = {int(point["l"])}
+    for part in point.get("S", "").split(","):
+        if part:
+            first, _, last = part.partition("-")
+            lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def repo_path(name):
+    path = Path(name)
+    if not path.is_absolute():
+        path = (ROOT / path).resolve()
+    try:
+        return path.relative_to(ROOT).as_posix()
+    except ValueError:
+        return path.as_posix()
+
+
+def unit_of(path):
+    parts = path.split("/")
+    if parts[0] != "rtl":
+        return None
+    return parts[1] if len(parts) > 2 else "top"
+
+
+# tools
+def verilator_coverage(args, log):
+    done = subprocess.run(["verilator_coverage"] + [str(arg) for arg in args], capture_output=True, text=True)
+    log.write(f"$ verilator_coverage {' '.join(str(arg) for arg in args)}\n{done.stdout}{done.stderr}")
+    if done.returncode:
+        raise Problem(f"verilator_coverage {args[0]} failed: {done.stderr.strip()[:200]}")
+
+
+def merge_cover_points(files, merged):
+    from cocotb_coverage.coverage import merge_coverage
+
+    notes = []
+    merge_coverage(notes.append, str(merged), *[str(path) for path in files])
+    if not merged.is_file():
+        raise Problem("the cover points were not merged")
+    bins = {}
+    for element in ElementTree.parse(merged).getroot().iter():
+        if "bin" in element.attrib and "hits" in element.attrib:
+            point = element.attrib["abs_name"].rsplit(".", 1)[0]
+            bins[(point, element.attrib["bin"])] = int(element.attrib["hits"])
+    return bins
+
+
+def summed_bins(files):
+    """Hits per bin summed over the files, to check the merge."""
+    bins = defaultdict(int)
+    for path in files:
+        for element in ElementTree.parse(path).getroot().iter():
+            if "bin" in element.attrib:
+                bins[(element.attrib["abs_name"].rsplit(".", 1)[0], element.attrib["bin"])] += \
+                    int(element.attrib["hits"])
+    return dict(bins)
+
+
+# figures
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    args = parse_args()
+    out = args.out
+    out.mkdir(parents=True, exist_ok=True)
+    failures = []
+    try:
+        asked, cases = read_manifest(args.manifest, args.any_tests)
+        exclusions = read_exclusions(args.exclusions)
+    except (OSError, Problem) as exc:
+        print(f"coverage: {exc}")
+        return 1
+
+    # coverage files of every simulated test case
+    dats, xmls, without_xml = [], [], []
+    for model, case, folder in cases:
+        dat = folder / "coverage.dat"
+        if not dat.is_file():
+            failures.append(f"no coverage file from {model} {case}")
+            continue
+        dats.append(dat)
+        xml = folder / "coverage_top.xml"
+        if xml.is_file():
+            xmls.append(xml)
+        elif model == "nh_top":
+            without_xml.append(case)
+    print(f"coverage of {len(cases)} simulations from {len(asked)} tests, "
+          f"{len(xmls)} with cover points")
+    if failures or not dats:
+        for text in failures or ["no coverage files"]:
+            print(f"FAIL {text}")
+        return 1
+
+    # merge, annotate and write the lcov file
+    merged = out / "merged.dat"
+    try:
+        with open(out / "verilator_coverage.log", "w") as log:
+            verilator_coverage(["--write", merged] + dats, log)
+            verilator_coverage(["--write-info", out / "merged.info", merged], log)
+            verilator_coverage(["--annotate", out / "annotated", "--annotate-min", "1", merged], log)
+        points = parse_points(merged)
+    except (OSError, Problem) as exc:
+        print(f"FAIL coverage: {exc}")
+        return 1
+
+    # exclusions
+    def excluded(kind, path, number=None, name=None, label=None):
+        for row in exclusions:
+            if row["kind"] == "file" and kind in ("line", "branch") and fnmatch.fnmatch(path, row["target"]):
+                row["used"] += 1
+                return row
+            if row["kind"] == "line" and kind in ("line", "branch") and path == row["target"] and \
+                    sources.get(path) and sources[path][number - 1].strip() == row["text"]:
+                row["used"] += 1
+                return row
+            if row["kind"] == "user" and kind == "user" and fnmatch.fnmatch(path, row["target"]) and \
+                    sources.get(path) and sources[path][number - 1].strip() == row["text"]:
+                row["used"] += 1
+                return row
+            if row["kind"] == "bin" and kind == "bin" and name == row["target"] and label == row["text"]:
+                row["used"] += 1
+                return row
+        return None
+
+    # RTL lines, branches and user points per source file, instances merged
+    lines = defaultdict(lambda: defaultdict(int))
+    branches = defaultdict(int)
+    users = defaultdict(int)
+    sources = {}
+    outside = set()
+    for point in points:
+        path = repo_path(point["f"])
+        if unit_of(path) is None:
+            if not excluded("line", path):
+                outside.add(path)
+            continue
+        if path not in sources:
+            source = ROOT / path
+            sources[path] = source.read_text().splitlines() if source.is_file() else None
+        kind = point["page"].split("/")[0]
+        where = (path, int(point["l"]), point.get("n", ""), point.get("o", ""))
+        if kind == "v_line" or kind == "v_branch":
+            for number in span(point):
+                lines[path][number] = max(lines[path][number], point["count"])
+            if kind == "v_branch":
+                branches[where] += point["count"]
+        elif kind == "v_user":
+            users[where] += point["count"]
+        else:
+            failures.append(f"coverage point of unknown kind {point['page']} at {path}:{point['l']}")
+    for path in sorted(outside):
+        failures.append(f"coverage points in {path}, outside rtl/")
+    for path, text in sources.items():
+        if text is None:
+            failures.append(f"{path} has coverage points but is not in the tree")
+
+    # A line exclusion covers every line of the points that start on it.
+    dropped = defaultdict(set)
+    for point in points:
+        path = repo_path(point["f"])
+        if path in sources and point["page"].split("/")[0] in ("v_line", "v_branch"):
+            if excluded("line", path, int(point["l"])):
+                dropped[path] |= span(point)
+    unit_lines = defaultdict(lambda: [0, 0])
+    unit_branches = defaultdict(lambda: [0, 0])
+    uncovered = defaultdict(list)
+    for path, counts in sorted(lines.items()):
+        for number, count in sorted(counts.items()):
+            if number in dropped[path]:
+                continue
+            figure = unit_lines[unit_of(path)]
+            figure[0] += count > 0
+            figure[1] += 1
+            if not count:
+                uncovered[path].append(number)
+    missed_branches = defaultdict(list)
+    for (path, number, column, label), count in sorted(branches.items()):
+        if number in dropped[path]:
+            continue
+        figure = unit_branches[unit_of(path)]
+        figure[0] += count > 0
+        figure[1] += 1
+        if not count:
+            missed_branches[path].append(f"{number}:{label or column}")
+
+    # report per unit and in total
+    print(f"{'unit':8} {'lines':>17} {'branches':>17}")
+    total_lines, total_branches = [0, 0], [0, 0]
+    for unit in sorted(set(unit_lines) | set(unit_branches)):
+        hit_lines, all_lines = unit_lines[unit]
+        hit_branches, all_branches = unit_branches[unit]
+        total_lines = [total_lines[0] + hit_lines, total_lines[1] + all_lines]
+        total_branches = [total_branches[0] + hit_branches, total_branches[1] + all_branches]
+        low = " (under 90 %)" if min(percent(hit_lines, all_lines), percent(hit_branches, all_branches)) \
+            < THRESHOLD else ""
+        print(f"{unit:8} {hit_lines:5}/{all_lines:5} {percent(hit_lines, all_lines):5.1f} % "
+              f"{hit_branches:5}/{all_branches:5} {percent(hit_branches, all_branches):5.1f} %{low}")
+    line_figure = percent(*total_lines)
+    branch_figure = percent(*total_branches)
+    print(f"{'total':8} {total_lines[0]:5}/{total_lines[1]:5} {line_figure:5.1f} % "
+          f"{total_branches[0]:5}/{total_branches[1]:5} {branch_figure:5.1f} %")
+    if line_figure < THRESHOLD:
+        failures.append(f"line coverage {line_figure:.1f} % is under {THRESHOLD:.0f} %")
+    if branch_figure < THRESHOLD:
+        failures.append(f"branch coverage {branch_figure:.1f} % is under {THRESHOLD:.0f} %")
+
+    with open(out / "uncovered.txt", "w") as listing:
+        for path in sorted(set(uncovered) | set(missed_branches)):
+            listing.write(f"{path}\n")
+            for number in uncovered.get(path, []):
+                listing.write(f"  line {number}: {sources[path][number - 1].strip()}\n")
+            for branch in missed_branches.get(path, []):
+                number = int(branch.split(":")[0])
+                listing.write(f"  branch {branch}: {sources[path][number - 1].strip()}\n")
+    print(f"uncovered lines and branches per file in {out / 'uncovered.txt'}, "
+          f"annotated sources in {out / 'annotated'}")
+
+    # cover properties of the checkers
+    for (path, number, column, label), count in sorted(users.items()):
+        row = None if count else excluded("user", path, number)
+        state = "hit" if count else f"excluded: {row['reason']}" if row else "NOT HIT"
+        print(f"cover property {path}:{number}: {count} ({state})")
+        if not count and not row:
+            failures.append(f"cover property at {path}:{number} not hit")
+
+    # cover points of the test plan
+    if not xmls:
+        failures.append("no cover-point file from any top-level test")
+    else:
+        try:
+            bins = merge_cover_points(xmls, out / "cover_points.xml")
+        except (OSError, ElementTree.ParseError, Problem, KeyError, ValueError) as exc:
+            failures.append(f"cover points: {exc}")
+            bins = {}
+        if bins and bins != summed_bins(xmls):
+            failures.append("merged cover points differ from the sum of the tests' files")
+        by_point = defaultdict(list)
+        for (name, label), count in bins.items():
+            by_point[name].append((label, count))
+        for name in sorted(by_point):
+            missed = [label for label, count in by_point[name] if not count]
+            print(f"cover point {name}: {len(by_point[name]) - len(missed)} of {len(by_point[name])} bins hit")
+            for label in missed:
+                row = excluded("bin", None, name=name, label=label)
+                if row:
+                    print(f"  bin {label} not hit, listed: {row['reason']}")
+                else:
+                    failures.append(f"cover point {name} bin {label} not hit")
+        if without_xml:
+            print(f"top-level tests that sample no cover points: {' '.join(sorted(without_xml))}")
+
+    # exclusions in use
+    for row in exclusions:
+        print(f"excluded {row['kind']} {row['target']} {row['text']!r}: {row['reason']} ({row['used']} points)")
+        if not row["used"]:
+            failures.append(f"exclusion {row['kind']} {row['target']} {row['text']!r} matches nothing")
+
+    for text in failures:
+        print(f"FAIL {text}")
+    print("coverage " + ("failed" if failures else "passed"))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
