@@ -42,6 +42,32 @@ def sample_boundary(lane):
     pass
 
 
+@CoverPoint("top.burst.miss_then_next", bins=["cut", "expired"])
+def sample_miss(window_end):
+    pass
+
+
+@CoverPoint("top.code.reload_under_traffic", bins=[True])
+def sample_reload(payload_on_line):
+    pass
+
+
+def sample_epoch(epoch, preds):
+    """A miss and the burst after it, and code commits against the payload on the line."""
+    opened = [p for p in preds if p.accepted and p.opened]
+    for p, following in zip(opened, opened[1:]):
+        if p.lock < 0 and p.window is not None:
+            sample_miss("cut" if p.window[1] == following.start < p.start + p.profile.window else "expired")
+
+    # cycles from the delimiter's word to the last payload word of every lock
+    cycles = epoch.word_cycle
+    spans = [(cycles[p.lock // LANES], cycles[min(len(cycles) - 1, (p.lock + LANES * p.grant.words) // LANES)])
+             for p in preds if p.accepted and p.lock >= 0 and p.lock // LANES < len(cycles)]
+    for cycle, _, code in epoch.code_log:
+        if code is not None:
+            sample_reload(any(first <= cycle <= last for first, last in spans))
+
+
 def sample_prediction(p):
     if not p.accepted:
         return

@@ -429,6 +429,7 @@ class Env:
                 if not p.accepted:
                     self.log.info(f"epoch {i}: {p.describe()}")
                 cover.sample_prediction(p)
+            cover.sample_epoch(epoch, preds)
             for rec in epoch.records:
                 if rec.aborted:
                     cover.sample_cause(rec.cause)
