@@ -364,7 +364,7 @@ def main():
 
     # exclusions in use
     for row in exclusions:
-        print(f"excluded {row['kind']} {row['target']} {row['text']!r}: {row['reason']} ({row['used']} points)")
+        print(f"excluded {row['kind']} {row['target']} {row['text']!r}: {row['reason']} (points: {row['used']})")
         if not row["used"]:
             failures.append(f"exclusion {row['kind']} {row['target']} {row['text']!r} matches nothing")
 
