@@ -210,7 +210,7 @@ def main():
         with open(out / "verilator_coverage.log", "w") as log:
             verilator_coverage(["--write", merged] + dats, log)
             verilator_coverage(["--write-info", out / "merged.info", merged], log)
-            verilator_coverage(["--annotate", out / "annotated", "--annotate-min", "1", merged], log)
+            verilator_coverage(["--annotate", out / "annotated", "--annotate-all", "--annotate-min", "1", merged], log)
         points = parse_points(merged)
     except (OSError, Problem) as exc:
         print(f"FAIL coverage: {exc}")
@@ -219,10 +219,10 @@ def main():
     # exclusions
     def excluded(kind, path, number=None, name=None, label=None):
         for row in exclusions:
-            if row["kind"] == "file" and kind in ("line", "branch") and fnmatch.fnmatch(path, row["target"]):
+            if row["kind"] == "file" and kind == "line" and fnmatch.fnmatch(path, row["target"]):
                 row["used"] += 1
                 return row
-            if row["kind"] == "line" and kind in ("line", "branch") and path == row["target"] and \
+            if row["kind"] == "line" and kind == "line" and path == row["target"] and \
                     sources.get(path) and sources[path][number - 1].strip() == row["text"]:
                 row["used"] += 1
                 return row
