@@ -678,7 +678,7 @@ def run_rg(names, args, plusargs, ctx):
 
     found = []
     if "rg_unit" in names:
-        ok, msg = run_rg.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
+        ok, msg = run_rg.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx, build_dir=model_folder(ctx, "sim_rg_onu"))
         found.append(("rg_unit", ok, msg))
     if "rg_cnt_proof" in names:
         ok, msg = run_rg.prove_counter(ROOT)

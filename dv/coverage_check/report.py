@@ -19,9 +19,9 @@ from run import CI_TESTS  # noqa: E402
 THRESHOLD = 90.0
 EXCLUSION_COLUMNS = ["kind", "target", "text", "reason"]
 EXCLUSION_KINDS = ("file", "line", "user", "bin")
-TESTS_WITHOUT_RTL = ("tlm_selfcheck", "model_tests")
+TESTS_WITHOUT_SIMULATION = ("tlm_selfcheck", "model_tests", "rg_cnt_proof")
 UNIT_MODELS = {"co_unit": "nh_co", "co_unit_full": "nh_co", "dc_unit": "nh_dc", "dc_turnaround": "nh_dc",
-               "dc_turnaround_decided": "nh_dc", "sc_unit": "nh_sc"}
+               "dc_turnaround_decided": "nh_dc", "sc_unit": "nh_sc", "rg_unit": "nh_rg_onu"}
 
 
 class Problem(Exception):
@@ -61,7 +61,7 @@ def read_manifest(path, any_tests):
         raise Problem(f"tests failed or gave no result: {' '.join(failed)}")
     models = {model for model, _, _ in cases}
     tops = {case for model, case, _ in cases if model == "nh_top"}
-    silent = [name for name in asked if name not in TESTS_WITHOUT_RTL and
+    silent = [name for name in asked if name not in TESTS_WITHOUT_SIMULATION and
               (name not in tops if name.startswith("test_") else UNIT_MODELS.get(name) not in models)]
     if silent:
         raise Problem(f"no simulation recorded for: {' '.join(silent)}")
