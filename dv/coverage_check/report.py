@@ -92,7 +92,7 @@ def parse_points(dat):
         raise Problem(f"{dat} is not a Verilator coverage file")
     for number, line in enumerate(lines[1:], 2):
         if not line.startswith("C '") or "' " not in line:
-            raise Problem(f"{dat.name} line {number} not understood: {line[:80]!r}")
+            raise Problem(f"{dat} line {number} not understood: {line[:80]!r}")
         body, count = line[3:].rsplit("' ", 1)
         point = {}
         for field in body.split("\x01")[1:]:
@@ -100,7 +100,7 @@ def parse_points(dat):
             point[key] = value
         for key in ("f", "l", "page"):
             if key not in point:
-                raise Problem(f"{dat.name} line {number} has no {key} key")
+                raise Problem(f"{dat} line {number} has no {key} key")
         point["count"] = int(count)
         points.append(point)
     return points
@@ -205,8 +205,11 @@ def main():
         return 1
 
     # merge, annotate and write the lcov file
+    # We read every file first, because verilator_coverage skips a line that it cannot read.
     merged = out / "merged.dat"
     try:
+        for dat in dats:
+            parse_points(dat)
         with open(out / "verilator_coverage.log", "w") as log:
             verilator_coverage(["--write", merged] + dats, log)
             verilator_coverage(["--write-info", out / "merged.info", merged], log)
