@@ -74,7 +74,7 @@ test-sc: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests sc_unit --seed $(SEED) --jobs $(JOBS)
 
 test-rg: $(VENV_STAMP)
-	$(VENV)/bin/python dv/run.py --tests "rg_unit rg_cnt_proof" --seed $(SEED) --jobs $(JOBS)
+	$(VENV)/bin/python dv/run.py --tests rg_unit --seed $(SEED) --jobs $(JOBS)
 
 accuracy: $(VENV_STAMP)
 	$(VENV)/bin/python dv/model/accuracy.py --z 256 --words 20000

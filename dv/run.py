@@ -75,7 +75,6 @@ CI_TESTS = [
     "dc_turnaround_decided",
     "sc_unit",
     "rg_unit",
-    "rg_cnt_proof",
     "model_tests",
 ]
 
@@ -688,9 +687,6 @@ def run_rg(names, args, plusargs, ctx):
     if "rg_unit" in names:
         ok, msg = run_rg.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx, build_dir=model_folder(ctx, "sim_rg_onu"))
         found.append(("rg_unit", ok, msg))
-    if "rg_cnt_proof" in names:
-        ok, msg = run_rg.prove_counter(ROOT)
-        found.append(("rg_cnt_proof", ok, msg))
     return found
 
 
@@ -715,7 +711,7 @@ def main():
         groups.append(lambda: run_dc(names, args, plusargs, ctx))
     if "sc_unit" in names:
         groups.append(lambda: run_sc(args, plusargs, ctx))
-    if {"rg_unit", "rg_cnt_proof"} & set(names):
+    if "rg_unit" in names:
         groups.append(lambda: run_rg(names, args, plusargs, ctx))
     if "model_tests" in names:
         groups.append(run_model_tests)

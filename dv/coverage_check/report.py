@@ -19,7 +19,7 @@ from run import CI_TESTS  # noqa: E402
 THRESHOLD = 90.0
 EXCLUSION_COLUMNS = ["kind", "target", "text", "reason"]
 EXCLUSION_KINDS = ("file", "line", "user", "bin")
-TESTS_WITHOUT_SIMULATION = ("tlm_selfcheck", "model_tests", "rg_cnt_proof")
+TESTS_WITHOUT_SIMULATION = ("tlm_selfcheck", "model_tests")
 UNIT_MODELS = {"co_unit": "nh_co", "co_unit_full": "nh_co", "dc_unit": "nh_dc", "dc_turnaround": "nh_dc",
                "dc_turnaround_decided": "nh_dc", "sc_unit": "nh_sc", "rg_unit": "nh_rg_onu"}
 

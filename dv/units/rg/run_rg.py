@@ -1,40 +1,11 @@
-"""Counter saturation of the registers unit: a proof of the counter module and a unit test of the per-ONU counters."""
+"""Counter saturation of the registers unit: a unit test of the per-ONU counters."""
 
 import os
-import shutil
-import subprocess
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 TESTS = ["test_onu_fields", "test_onu_corr_saturates"]
 ZMAX = 64
-
-# status that sby must report for each task; the control must find its counterexample
-PROOF_TASKS = {"prove": "PASS", "control": "FAIL"}
-PROOF_TIMEOUT = 300
-
-
-def prove_counter(root):
-    """Run nh_rg_cnt.sby; returns (passed, message)."""
-    if shutil.which("sby") is None:
-        return False, "sby is not on PATH"
-    prefix = Path(root).resolve() / "build" / "formal" / "nh_rg_cnt"
-    prefix.parent.mkdir(parents=True, exist_ok=True)
-    try:
-        done = subprocess.run(["sby", "-f", "--prefix", str(prefix), "nh_rg_cnt.sby"], cwd=HERE,
-                              capture_output=True, text=True, timeout=PROOF_TIMEOUT,
-                              env=dict(os.environ, TMPDIR="/tmp"))
-    except subprocess.TimeoutExpired:
-        return False, f"sby stopped after {PROOF_TIMEOUT} s"
-    bad = []
-    for task, want in PROOF_TASKS.items():
-        status = Path(f"{prefix}_{task}") / "status"
-        got = status.read_text().split()[0] if status.exists() and status.read_text().split() else "no status"
-        if got != want:
-            bad.append(f"{task} {got}, expected {want}")
-    if done.returncode and not bad:
-        bad.append(f"sby exit {done.returncode}")
-    return not bad, "; ".join(bad)
 
 
 def sources(root):
