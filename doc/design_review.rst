@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had not written it.
 They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan against the requirements added four cases (R1 to
 R4), and a review of the decoder's shorter slot turnaround, a scheduler
-test and the decoder unit tests added D1 to D4. The table keeps each failing case, its severity, the fix that is now in
+test and the decoder unit tests added D1 to D4. Moving the scheduler's grants
+one boundary ahead, so that it can announce a codeword's last iteration, added
+S1 to S4, and a test of a code slot open against a grant added C1. The table keeps each failing case, its severity, the fix that is now in
 the design, and the test or run that covers it. The status column says whether
 that test or run exists and passes in this tree, as run with the make target
 named in the README.
@@ -204,4 +206,53 @@ named in the README.
      - The decoder accepts a load into a slot that was free in the decision
        cycle, and both checkers check the slot against that cycle.
      - ``test_abort_train_unload_queue``
+     - passes
+   * - S1
+     - An iteration granted one boundary ahead is debited at once. When the
+       codeword converges, is stopped by the high-water mark or is aborted
+       before that iteration runs, the credit would be lost to the pool.
+     - Medium
+     - The credit of an unused grant goes back one cycle after the slot stops,
+       up to four at once when a burst aborts in every slot.
+     - ``test_announce_refund`` of the scheduler unit testbench
+     - passes
+   * - S2
+     - A high-water mark set in the cycle of an announcement would count the
+       announced slot twice, once as stopping and once as marked, so the net
+       level would drop too far and the next stop come late.
+     - Low
+     - An announced slot counts as stopping from the announcement on, is never
+       marked, and loses any mark it had.
+     - None directed. The scheduler checker and the high-water tests run over
+       it (``test_high_mark``, ``test_high_water_no_overflow``)
+     - not directed
+   * - S3
+     - With ``SC_FLOOR`` at 1 no boundary comes before the first extra
+       iteration, so an iteration past the floor could never be granted ahead.
+     - Low
+     - Such an iteration is decided late, at its own boundary, and nothing is
+       announced.
+     - The late path of ``test_floor_and_cap`` of the scheduler unit testbench
+     - passes
+   * - S4
+     - A codeword asks for its first grant one boundary before the floor, but
+       the round robin counted a slot as asking only from the floor on, so it
+       dropped the entry in between and the deficit reset.
+     - Low
+     - A slot counts as asking from its first boundary with ``i + 1`` at or
+       above the floor.
+     - None directed. The fairness tests of the scheduler unit testbench run
+       over it
+     - not directed
+   * - C1
+     - A ``CT_CMD`` open is decided two cycles before its APB write completes.
+       The specification counted the open from an unnamed cycle, and a test
+       that counted it from the completion saw a grant in between rejected for
+       an open slot while the specification gave the grant its use.
+     - Low
+     - The specification names the decision cycle. The outcome was always
+       exclusive: either the grant takes its use and the open is refused, or
+       the open succeeds and the grant is rejected.
+     - ``test_open_at_acceptance``, with the open landing from 0 to 4 cycles
+       after the acceptance
      - passes

@@ -34,7 +34,9 @@ APB -------> registers and statistics <-----------------------------------------
   while the other decodes.
 - An iteration scheduler with a floor, a cap, a credit pool shared by deficit
   round robin across ONUs, and soft and high-water marks on the ingest level
-  that first stop extra iterations and then stop codewords early.
+  that first stop extra iterations and then stop codewords early. It grants
+  extra iterations one boundary ahead, so the decoder learns each codeword's
+  last iteration in time to overlap the next load.
 - A reorder buffer of descriptors and pages that delivers codewords in order
   within each burst while bursts overtake each other, with exactly one
   record per granted codeword, aborted ones included.
@@ -42,8 +44,9 @@ APB -------> registers and statistics <-----------------------------------------
   and an interrupt.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the
-design in [doc/design.rst](doc/design.rst), and the review findings with their
-fixes and tests in [doc/design_review.rst](doc/design_review.rst). Software sees
+design in [doc/design.rst](doc/design.rst), the review findings with their
+fixes and tests in [doc/design_review.rst](doc/design_review.rst), and the
+formal proofs in [doc/formal.rst](doc/formal.rst). Software sees
 the block through [sw/nh_regs.h](sw/nh_regs.h).
 
 ## Layout
@@ -51,7 +54,8 @@ the block through [sw/nh_regs.h](sw/nh_regs.h).
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | Verilog-2005 RTL, one folder per unit, file lists `rtl/nh_*.f`, bound checkers in `rtl/sva/`, simulation models of the memory macros in `rtl/macros/` |
-| `dv/` | cocotb testbench: reference model `dv/model`, environment `dv/tb`, top-level tests `dv/tests`, unit testbenches `dv/units`, the team's codes in `dv/tests/cases`, mutants in `dv/mutants` |
+| `dv/` | cocotb testbench: reference model `dv/model`, environment `dv/tb`, top-level tests `dv/tests`, unit testbenches `dv/units`, the team's codes in `dv/tests/cases`, mutants in `dv/mutants`, the coverage report and its exclusions in `dv/coverage_check` |
+| `formal/` | Proof wrappers and runner for SymbiYosys |
 | `doc/` | Specification, design description and design review |
 | `syn/` | Flow configuration and constraints for the OpenROAD flow on ASAP7 |
 | `sw/` | C register header |
@@ -59,9 +63,9 @@ the block through [sw/nh_regs.h](sw/nh_regs.h).
 ## Running
 
 The CI entry point is `bash .ci/run`. It checks the tools, creates a Python
-environment in `build/venv` and runs `make test` with `make lint` and
-`make elab` beside it, then `make mutants`. On a single core it leaves out
-the mutants and prints that it did.
+environment in `build/venv` and runs `make test` with `make lint`, `make elab`
+and `make formal` beside it, then `make coverage` and `make mutants`. On a
+single core it leaves out the mutants and prints that it did.
 
 Single tests take the knobs of the Makefile, for example
 
@@ -81,13 +85,16 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Target | What it runs |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on the whole top with its bound checkers, at `ZMAX` 64 and 256 |
-| `test` | TLM self-check, model self-tests, the top-level tests at `ZMAX=64`, and the correlator, decoder and scheduler unit testbenches |
+| `test` | TLM self-check, model self-tests, the top-level tests at `ZMAX=64`, and the correlator, decoder, scheduler and per-ONU counter unit testbenches |
+| `formal` | SymbiYosys proofs at small sizes: reorder order, single owners and progress, ingest slot ownership and order, burst table entries and aborts, counter saturation (see `doc/formal.rst`); `formal-faults` plants a fault for each and expects every proof to fail |
+| `coverage` | The CI list again on models built with Verilator line coverage, merged, against 90 % of lines and branches, with every cover point of the test plan (exclusions in `dv/coverage_check/exclusions.csv`, each with its reason) |
 | `mutants` | Every row of the mutant table (deliberate test bugs), each built once at `ZMAX=64` from the objects of the unmutated model, then the equivalence proofs (see `dv/mutants/README.rst`) |
 | `equiv` | The equivalence proofs of the mutant rows that no test can catch, on their own |
 | `elab` | Yosys reads the whole design and fails on latches, loops, undriven and multiply driven nets |
 | `test TESTS=test_shortening_sweep_full` | The shortening sweep over every RAM offset, outside the CI list for its length |
 | `target1`, `target2` | Targets 1 and 2 at `TARGET_ZMAX` (256 unless set) with 200 and 128 bursts |
-| `test-co`, `test-dc`, `test-sc` | One unit testbench |
+| `test-co`, `test-dc`, `test-sc`, `test-rg` | One unit testbench |
+| `equiv-col COL_REV=<rev>`, `equiv-dc-links` | The column slice, or the decoder's wiring, proved equal to an earlier revision after a rewrite |
 | `delineation` | Target 4 on the correlator unit, 10,000 bursts and 10,000 noise-only windows |
 | `accuracy` | Target 3 on the reference model |
 | `synth-units` | Each unit and decoder sub-unit at `ZMAX=64` through synthesis and timing at the slow corner |
@@ -101,11 +108,13 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000 | `make delineation SEED=4` |
 | Fixed point against floating normalized min-sum at FER 1e-2 (target 3: within 0.25 dB) | 0.117 dB (3.048 against 2.931 dB Eb/N0, rate-0.81 code at `Z = 256`, 20,000 codewords per point, 16 iterations) | `make accuracy` |
 | Tests in the CI list | 45 passed, 0 failed, 2 known failures (listed below) at seed 1: TLM self-check, model self-tests, 40 top-level tests, the correlator, decoder and scheduler unit testbenches and two decoder turnaround measurements | `make test` |
-| Target 1, line rate at minimum guard, a quarter of the bursts short, 3.15 dB, sink always ready (target: no codeword dropped or stopped by the high-water mark at `ZMAX=256`) | `ZMAX=128`: 1,140 codewords in 200 bursts, none dropped, none stopped, 7.18 iterations on average. `ZMAX=64`: 1,141 codewords, none dropped or stopped, 7.15 | `make target1 TARGET_ZMAX=128`, `make target1 TARGET_ZMAX=64` |
-| Target 2, 4 noisy ONUs of 32 at 2.0 dB, quiet ones at 3.15 dB, line at one codeword per 118 cycles (target: quiet codewords bit-exact and within 1,500 cycles at `ZMAX=256`) | `ZMAX=128`: 493 of 493 quiet codewords match their isolated decode, at most 923 cycles (mean 518) from the last coded bit. `ZMAX=64`: 479 of 479, at most 875 (mean 495) | `make target2 TARGET_ZMAX=128`, `make target2 TARGET_ZMAX=64` |
-| Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 24 cycles (28 once in 36), 102.0 cycles per floor codeword with stops decided at the boundary, as the scheduler makes them. 20 cycles (24 once), 101.0 cycles, when the last iteration is announced | `make test TESTS="dc_turnaround_decided dc_turnaround"` |
+| Target 1, line rate at minimum guard, a quarter of the bursts short, 3.15 dB, sink always ready (target: no codeword dropped or stopped by the high-water mark at `ZMAX=256`) | 1,140 codewords in 200 bursts (53 short), none dropped, none stopped, 7.32 iterations on average, 2 failed at the cap | `make target1` |
+| Target 2, 4 noisy ONUs of 32 at 2.0 dB, quiet ones at 3.15 dB, line at 0.965 words per cycle (target: quiet codewords bit-exact and within 1,500 cycles at `ZMAX=256`) | 496 of 496 quiet codewords match their isolated decode, at most 903 cycles (mean 642) from the last coded bit to the last beat | `make target2` |
+| Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 20 cycles (24 once in 36), 101.0 cycles per floor codeword, when the last iteration is announced, as the scheduler does for codewords that end at the floor, the cap or a refused grant. 24 cycles (28 once), 102.0, when the stop is decided at the boundary, as for converged codewords and forced stops | `make test TESTS="dc_turnaround dc_turnaround_decided"` |
 | Forced stops, 987-bit codewords at `Z = 16` (specification: no overflow while four consecutive codewords start at least 72 cycles apart) | no overflow at one codeword every 30 cycles (34 codewords stopped below the floor), and none at 75 cycles for four. Above the limit, at 7.4 cycles per codeword, 6 bursts aborted on overflow and counted | `make test TESTS="test_high_water_no_overflow test_overflow_above_capacity"` |
-| Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.78 iterations on average, 2 codewords stopped below the floor, no overflow | `make test TESTS=test_short_burst_stress` |
+| Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.69 iterations on average, 3 codewords stopped below the floor, no overflow | `make test TESTS=test_short_burst_stress` |
+| RTL coverage over the CI list (target: 90 % of lines and branches) | 99.3 % of lines (2,427 of 2,445), 98.5 % of branches (861 of 874), all 10 cover points of the test plan with every bin, 3 of 3 checker cover properties; 4 state-register defaults excluded | `make coverage` |
+| Formal proofs | 9 of 9 pass: ingest slots, burst table and counters unbounded; reorder order and owners bounded to 18 cycles, its progress bound to 30, code slot uses to 40; 3 cover runs reached. 7 of 7 planted faults caught | `make formal`, `make formal-faults` |
 | Mutants (30 rows, deliberate test bugs) | 23 killed, 7 proved equivalent, 0 waived, 0 not counted, 724 s on a clean clone with 8 cores | `make mutants` |
 | Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 117 s | `make equiv` |
 | Build of the `nh_top` simulation model at `ZMAX=64` (figure: under 5 minutes on 8 cores) | 106 s on a clean clone with 8 cores (verilate 50, C++ 41) and the two decoder libraries beside it (18 and 36 s), 46 MB of C++ | `make test` in `bash .ci/run` |
@@ -151,17 +160,19 @@ after their last RTL changes, `nh_sc` is older than its forced-stop rule, and
 
 | Issue | Reason or figure |
 | --- | --- |
-| Targets 1 and 2 are not measured at full size | The `nh_top` model at `ZMAX=256` did not build: Verilator was killed at 14.4 GB after 26 minutes of verilating, with other jobs holding most of the machine's 24 GB. The largest run is `ZMAX=128` (43 minutes to build, 5.1 GB), with the line scaled to the full-size codeword interval. At `ZMAX=128` and below the output is not the bottleneck that the 89 % sink rate makes it at full size |
 | CI on 2 cores | An earlier tree of this version took 87 minutes under `taskset -c 0,1` with the mutants, on a machine shared with other jobs, inside the 120-minute limit but far over the 30-minute aim. The tree as it stands has not been run on 2 cores |
-| Decoder slot turnaround is 24 cycles at the top level against the planned 20 | The decoder reaches 20 cycles (24 once in 36) when the scheduler announces a codeword's last iteration with `sc_dc_dec_last` (`make test TESTS=dc_turnaround`, a listed failing test for the one 24). `nh_sc` does not announce it yet and the top ties the input low, so stops decided at the boundary cost 24 cycles (`dc_turnaround_decided`, a listed failing test) |
+| Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround`, a listed failing test). Converged codewords and forced stops are decided at the boundary and cost 24 (`dc_turnaround_decided`, a listed failing test) |
 | The forced-stop limit is checked at `Z = 16` only | The specification's limit of four codewords in 72 cycles comes from the design's figures and a cycle model that is not in the tree. The tests run at `Z = 16` and `ZMAX=64`, where loads are shorter than at `Z = 256`. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
-| The decoder is 2.7 times the planned size | 12.3 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 149,300 cells, of which the posterior flops and the per-entry subtract and add dominate |
+| The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate. A rewrite of the slice's selects, rotator and adders took 6.5 % off at 256 and 17 % at 64 |
 | `make synth` is not complete at `ZMAX=256` | `nh_top` over its unit models has not been synthesized, so paths between units are not timed. Six units were not run again after their last RTL changes (see Results). The BC reports and models of `nh_dc` and `nh_ig` were not written, and their WC reports came from the STA script run by hand through the flow. Both corners in one OpenSTA run stalled on `nh_dc_unload`, so each corner now runs on its own |
 | Untimed new paths | The decoder's new path from the scheduler's stop decision through the unload request selection into the unload start registers (an adder included), and the scheduler's mark decision, have not been synthesized. `nh_dc_msg`'s `bank_read` output, used only by the checker, has 29 ps of margin |
 | Ingest grew by three quarters | Four assembly engines, each with its own rotators, take `nh_ig` from 242,623 to 423,811 cells at `ZMAX=64` (`make synth-units`) and to 1.26 million at `ZMAX=256`. Sharing the rotators per cut segment is not built |
-| The decoder models still take minutes | At `ZMAX=256` the decoder unit takes 17 minutes to build (verilate 512 s), most of it `nh_dc.v`'s per-bit wiring between columns and check nodes. Models that link the decoder libraries print UNOPTFLAT warnings, because a library's wrapper makes every output depend on every input. Verilator's `no_inline` kept per-instance code and `hier_block` did not swap in blocks whose parameters equal the defaults |
+| Lint at full size takes minutes | `make lint-verilator-256` takes about 6 minutes and 5.4 GB, spent in Verilator's optimization of the whole flattened design. `-fno-dfg` halves it but brings UNOPTFLAT warnings in other units, so it is not used. Models that link the decoder libraries print UNOPTFLAT warnings, because a library's wrapper makes every output depend on every input. Building one side without the library did not finish in 15 minutes at 3.5 GB |
 | The equivalence proofs are not run through eqy or mcy | Each proof is a SymbiYosys run (`abc` signal correspondence and `pdr`) on a Yosys miter of the whole module from reset, because eqy's partitioned proof cannot hold a reset-value fault in the partition of the mutated register. M29's proof is undecided after 400 s at `ZMAX=64` and is proved at 16, a size no build ships. The proofs tie off x bits of out-of-range selects as 0 in both copies, and two rows (M03, M30) rely on a rule about a neighbouring module's output that is proved on that module |
 | Assertion changes | The decoder can withdraw a free slot in the cycle of the scheduler's load pulse while four unloads wait (the fix of D2), and the load still lands. The decoder's and the scheduler's checkers now check the slot against the decision cycle (row D4) |
 | Assumptions of the abort tests | The specification gives no time from an abort to the output, so `test_abort_stages` expects a record first shown more than 16 cycles after the abort to be aborted. Only collisions can be timed into a chosen stage from the ports |
-| Not checked by a test | Counter saturation (32-bit counters that any write clears), a code-slot open in the acceptance cycle itself, a cap below the floor, a soft mark above the high-water mark, the decoder's assertions against planted faults |
-| Formal, coverage and layout | Not built or not run yet |
+| Not checked by a test | The decoder's assertions against planted faults. Saturation of `ONU_FAILED` and `ONU_MISS`, which count by one and would need 2^32 updates (`ONU_CORR` saturates in `make test-rg`, and the global counters are proved in `make formal`) |
+| Formal proofs are shallow in reorder | `ro_flow` is bounded to 18 cycles and sees about two codewords per burst; run time grows steeply beyond. `gs_uses` reaches about one accepted grant. Some assumptions of the proof environments are not in the specification: a descriptor is loaded at least 2 cycles after admission, at most 2 pages per codeword at the reduced size, a fixed codeword count per tag. Not proved at all: the cut and assembly in ingest, the correlator, the decoder, the scheduler, the code table and the per-ONU counters |
+| Coverage gaps | Uncovered: the short-divisor arm of acceptance (`nh_gs_accept.v`, only for a grant of under 64 bits, which is always rejected), the overrun guards of ingest assembly, a non-last codeword shorter than one word in the cut and slot memory (refused by acceptance, so likely unreachable, not proved), a per-ONU miss meeting a counted record with the statistics queue full, an aborted burst whose last record leaves in the wait before its aborted records, a boundary of a slot still loading in the scheduler, a lock with no payload words in the correlator. Toggle and expression coverage are not collected, code that elaborates only at other `ZMAX` values is not measured, and the case of high water while noisy codewords hold all four decoder slots has no cover point |
+| The testbench's scheduler model lags the design | `dv/tb/sched.py` grants extra iterations at the boundary itself, not one boundary ahead. Its contests pass because their codewords never converge; with a converging codeword that holds a grant against a tight pool it would count differently |
+| Layout | `make pnr` is not built |
