@@ -28,88 +28,152 @@ class Outcome:
     iters: tuple
     pool: int
     refused: tuple
+    grants: tuple
 
 
-def run_rules(contenders, budget, order, offsets):
-    """Iteration counts when slot s reaches its floor in period offsets[s], at place order[s] in the period.
+class Rules:
+    """Pool and deficit round robin of the scheduler, one request at a time.
+
+    A request refused for want of pool or for the cap leaves the deficits
+    alone. Credit that comes back from a boundary is added to the pool a cycle
+    later, so the next slot's boundary may or may not see it. Each return
+    takes a lag of 0 or 1 boundaries from lags, in the order the returns
+    happen.
+    """
+
+    def __init__(self, budget, lags):
+        self.budget = budget
+        self.pool = budget.pool
+        self.deficit = {}
+        self.lags = list(lags)
+        self.due = []
+
+    def give(self, amount):
+        lag = self.lags.pop(0) if self.lags else 0
+        self.due.append([lag, amount])
+
+    def tick(self):
+        """Called before every boundary: returns whose lag has run out reach the pool."""
+        kept = []
+        for item in self.due:
+            if item[0] == 0:
+                self.pool = min(self.pool + item[1], self.budget.pool_max)
+            else:
+                item[0] -= 1
+                kept.append(item)
+        self.due = kept
+
+    def settle(self):
+        for _, amount in self.due:
+            self.pool = min(self.pool + amount, self.budget.pool_max)
+        self.due = []
+
+    def request(self, onu, under_cap):
+        if self.pool < POOL_UNIT or not under_cap:
+            return False
+        deficit, quantum = self.deficit, self.budget.quantum
+        if onu not in deficit:
+            for other in deficit:
+                deficit[other] = quantum
+            deficit[onu] = quantum
+        if deficit[onu] <= 0:
+            if any(d > 0 for other, d in deficit.items() if other != onu):
+                return False
+            for other in deficit:
+                deficit[other] += quantum
+        deficit[onu] -= 1
+        self.pool -= POOL_UNIT
+        return True
+
+    def drop(self, onu):
+        self.deficit.pop(onu, None)
+
+
+def run_rules(contenders, budget, order, offsets, lags=(), refunds=True):
+    """Iteration counts when slot s reaches boundary floor - 1 in period offsets[s], at place order[s].
 
     Every slot of the 12-row code finishes an iteration every 48 cycles, so
-    after the first floor boundary the requests come round in a fixed cyclic
-    order. The tests keep the ingest level below both marks, so only the pool,
-    the cap and the deficit round robin decide. A refused request stops its
-    codeword at that boundary. We credit the unused floor of a codeword that
-    converges early before any request, and a request refused for want of
-    pool leaves the deficits alone.
+    the boundaries come round in a fixed cyclic order. The tests keep the
+    ingest level below both marks, so only the pool, the cap and the deficit
+    round robin decide. At boundary i with i + 1 at or above the floor, the
+    iteration after next is granted ahead, and a refusal announces iteration
+    i + 1 as the last. A boundary whose next iteration was neither within the
+    floor nor granted is decided late, which with a floor of 1 is every one.
     """
     floor, cap = budget.floor, budget.cap
-    pool = budget.pool
     count = len(contenders)
-    iters = [floor] * count
-    running = [True] * count
-    asked = [False] * count
+    rules = Rules(budget, lags)
+    iters = [0] * count
+    done = [False] * count
+    asking = [False] * count
+    ahead = [False] * count
     refused = [False] * count
-    deficit = {}
+    grants = [0] * count
+    first = max(floor - 1, 1)
 
-    # codewords that converge by the floor never ask
-    for s, c in enumerate(contenders):
-        if c.converges and c.converges <= floor:
-            iters[s] = c.converges
-            running[s] = False
-            pool = min(pool + POOL_UNIT * (floor - c.converges), budget.pool_max)
-
-    def past_floor(onu):
-        return any(running[s] and asked[s] and contenders[s].onu == onu for s in range(count))
+    def still_asking(onu):
+        return any(asking[s] and contenders[s].onu == onu for s in range(count))
 
     slots = sorted(range(count), key=lambda s: order[s])
-    period = 0
-    while any(running):
+    period = min(offsets) - first + 1
+    while not all(done):
         for s in slots:
-            if not running[s] or period < offsets[s]:
+            i = first + period - offsets[s]
+            if done[s] or i < 1:
                 continue
+            rules.tick()
             c = contenders[s]
-            asked[s] = True
-            if c.converges and iters[s] == c.converges:
-                running[s] = False
-            elif iters[s] >= cap:
-                running[s] = False
-            else:
-                granted = False
-                if pool >= POOL_UNIT:
-                    if c.onu not in deficit:
-                        for u in deficit:
-                            deficit[u] = budget.quantum
-                        deficit[c.onu] = budget.quantum
-                    if deficit[c.onu] > 0:
-                        granted = True
-                    elif not any(d > 0 for u, d in deficit.items() if u != c.onu):
-                        for u in deficit:
-                            deficit[u] += budget.quantum
-                        granted = True
-                if granted:
-                    deficit[c.onu] -= 1
-                    pool -= POOL_UNIT
-                    iters[s] += 1
+            iters[s] = i
+            if c.converges == i:
+                done[s] = True
+                gain = POOL_UNIT * max(0, floor - i) + (POOL_UNIT if ahead[s] and refunds else 0)
+                if gain:
+                    rules.give(gain)
+            elif i + 1 < floor:
+                continue
+            elif i + 1 == floor or ahead[s]:
+                # the next iteration is certain, so decide the one after it
+                asking[s] = True
+                ahead[s] = rules.request(c.onu, i + 1 < cap)
+                if ahead[s]:
+                    grants[s] += 1
                 else:
                     refused[s] = True
-                    running[s] = False
-
-            # a deficit is dropped once the ONU has no slot past the floor
-            if not running[s] and c.onu in deficit and not past_floor(c.onu):
-                del deficit[c.onu]
+                    done[s] = True
+                    iters[s] = i + 1
+            else:
+                asking[s] = True
+                if rules.request(c.onu, i < cap):
+                    grants[s] += 1
+                else:
+                    refused[s] = True
+                    done[s] = True
+            if done[s]:
+                asking[s] = False
+                if not still_asking(c.onu):
+                    rules.drop(c.onu)
         period += 1
-    return Outcome(tuple(iters), pool, tuple(refused))
+    rules.settle()
+    return Outcome(tuple(iters), rules.pool, tuple(refused), tuple(grants))
 
 
-def outcomes(contenders, budget, max_offset=1):
-    """Every outcome the rules allow when the floor boundaries lie within max_offset periods of each other."""
+def outcomes(contenders, budget, max_offset=1, refunds=True):
+    """Every outcome the rules allow when the floor boundaries lie within max_offset periods of each other.
+
+    Outcomes are keyed by iteration counts and pool level, with the runs that
+    give them. With refunds off, an unused grant stays spent, which tells
+    whether a contest depends on the refund at all.
+    """
     count = len(contenders)
+    returns = sum(1 for c in contenders if c.converges)
     found = {}
     for order in itertools.permutations(range(count)):
         for offsets in itertools.product(range(max_offset + 1), repeat=count):
             if 0 not in offsets:
                 continue
-            result = run_rules(contenders, budget, order, offsets)
-            found.setdefault(result.iters, result)
+            for lags in itertools.product((0, 1), repeat=returns):
+                result = run_rules(contenders, budget, order, offsets, lags, refunds)
+                found.setdefault((result.iters, result.pool), []).append(result)
     return found
 
 

@@ -1,7 +1,9 @@
 """Top-level tests of the iteration scheduler: floor, cap, pool, soft mark and deficit round robin."""
 
+import itertools
 import os
 import zlib
+from dataclasses import dataclass
 
 import cocotb
 
@@ -11,6 +13,7 @@ from tb import regmap as rm
 from tb.env import Env
 from tb.line import D64, FULL_RATE, LANES, RANDOM_LLRS, codeword_rate
 from tb.sched import Budget, Contender, LevelWatch, decoded, onu_extras, outcomes, wait_in_flight
+from test_review import set_noise
 
 SEED = int(os.environ.get("NH_SEED", "1"))
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
@@ -18,6 +21,18 @@ ZMAX = int(os.environ.get("NH_ZMAX", "64"))
 # Eb/N0 of codewords that never converge, and of codewords that converge in two to four iterations
 NOISY = 1.0
 CLEAN = 4.5
+
+
+
+@dataclass(frozen=True)
+class ConvergesAt:
+    """Noise drawn until the model converges at exactly this iteration, the floor if 0."""
+
+    iteration: int = 0
+
+
+AT_FLOOR = ConvergesAt()
+CONVERGING_EBN0 = 3.0
 
 AMPLE_CREDIT = 0xFFF
 AMPLE_POOL = 0xFFFF
@@ -265,13 +280,15 @@ async def test_sched_high_mark(dut):
     await finish(env, failures)
 
 
-async def contest(env, code, bursts, credit, quantum=1):
+async def contest(env, code, bursts, credit, quantum=1, refund_matters=False):
     """Two ONUs' codewords pass the floor together and share a limited pool.
 
-    Returns the failures found: the iteration counts must be one of the
-    outcomes the scheduler rules allow for some order of the boundaries, the
-    ONUs' iterations past the floor must keep the fairness bound, and the
-    pool must read what was granted less what was taken.
+    Returns the failures found: the iteration counts and the pool level left
+    must be one of the outcomes the scheduler rules allow for some order of
+    the boundaries, and the ONUs' grants must keep the fairness bound. A
+    codeword that converges at exactly the floor holds a grant ahead that it
+    never runs. With refund_matters, no outcome without the refund may be
+    among those allowed.
     """
     failures = []
     floor, cap = env.epoch.floor, env.epoch.cap
@@ -282,9 +299,13 @@ async def contest(env, code, bursts, credit, quantum=1):
     # The lead for grant acceptance grows with every queued grant, so the
     # first burst goes far enough ahead that the others follow it at once.
     for number, (onu, channels) in enumerate(bursts):
-        env.burst(onu, 0, code, burst_words(code, len(channels)), D64, window=4, gap_bits=0,
-                  back_words=0, codeword_ebn0=channels,
-                  lead_words=0 if number else 48 * len(bursts))
+        plan = env.burst(onu, 0, code, burst_words(code, len(channels)), D64, window=4, gap_bits=0,
+                         back_words=0, lead_words=0 if number else 48 * len(bursts),
+                         codeword_ebn0=[None if isinstance(c, ConvergesAt) else c for c in channels])
+        for index, channel in enumerate(channels):
+            if isinstance(channel, ConvergesAt):
+                at = channel.iteration or floor
+                set_noise(env, plan, index, CONVERGING_EBN0, converge=(at, at))
     while env.mac.pending():
         await env.cycles(20)
     await env.drain()
@@ -300,35 +321,53 @@ async def contest(env, code, bursts, credit, quantum=1):
     span = mine[-1].last_word_cycle - mine[0].last_word_cycle
     if span > 32:
         failures.append(f"stimulus: contest codewords arrived over {span} cycles")
+    planned = [channel for _, channels in bursts for channel in channels]
+    for d, channel in zip(mine, planned):
+        if isinstance(channel, ConvergesAt) and d.converges != (channel.iteration or floor):
+            failures.append(f"stimulus: codeword meant to converge at {channel.iteration or floor}: "
+                            f"{d.describe()}")
 
     contenders = [Contender(d.onu, d.converges) for d in mine]
     pool = min(pool_max, start + credit * count)
     budget = Budget(floor=floor, cap=cap, quantum=quantum, pool=pool, pool_max=pool_max)
     allowed = outcomes(contenders, budget, max_offset=0)
     got = tuple(d.record.iters for d in mine)
+    left = await env.fw.read(rm.SC_POOL_LEVEL)
     text = ", ".join(f"onu {d.onu} {d.record.iters} (record at {d.record.cycle}, "
                      f"last word at {d.last_word_cycle})" for d in mine)
-    env.log.info(f"contest for {pool // 16} pool iterations: {text}")
-    if got not in allowed:
-        failures.append(f"contest for {pool} in the pool: iterations {text}, the rules allow only "
-                        f"{sorted(allowed)}")
+    env.log.info(f"contest for {pool // 16} pool iterations: {text}, SC_POOL_LEVEL {left}")
+    if (got, left) not in allowed:
+        failures.append(f"contest for {pool} in the pool: iterations {text} leaving {left} in the pool, "
+                        f"the rules allow only {sorted(allowed)}")
+    if refund_matters:
+        kept = outcomes(contenders, budget, max_offset=0, refunds=False)
+        if set(kept) & set(allowed):
+            failures.append(f"stimulus: contest for {pool} in the pool ends as {sorted(set(kept) & set(allowed))} "
+                            f"with or without the refund")
 
-    # fairness bound
-    extras = onu_extras(contenders, got, floor)
-    per_onu = {}
-    for c in contenders:
-        per_onu[c.onu] = per_onu.get(c.onu, 0) + 1
-    bound = quantum + max(per_onu.values())
-    spread = max(extras.values()) - min(extras.values())
-    if len(extras) >= 2 and spread > bound:
-        failures.append(f"contest: iterations past the floor per ONU {extras} differ by {spread}, "
-                        f"bound {bound}")
-
-    left = await env.fw.read(rm.SC_POOL_LEVEL)
+    # the pool holds the credits and returned floors less the iterations run past the floor
+    returned = sum(16 * (floor - d.converges) for d in mine if d.converges and d.converges < floor)
     taken = sum(max(0, n - floor) for n in got)
-    if left != pool - 16 * taken:
-        failures.append(f"contest: SC_POOL_LEVEL reads {left} after {taken} grants from {pool}, "
-                        f"expected {pool - 16 * taken}")
+    if left != pool + returned - 16 * taken:
+        failures.append(f"contest: SC_POOL_LEVEL reads {left} after {taken} iterations past the floor from "
+                        f"{pool}, expected {pool + returned - 16 * taken}")
+
+    # Fairness bound on grants. A codeword that converged at or past the floor
+    # may have held one grant that it gave back, so its ONU's grants lie in a
+    # range, and some choice within the ranges must keep the bound.
+    extras = onu_extras(contenders, got, floor)
+    spare = {}
+    per_onu = {}
+    for c, n in zip(contenders, got):
+        per_onu[c.onu] = per_onu.get(c.onu, 0) + 1
+        held = c.converges != 0 and c.converges == n and n >= floor
+        spare[c.onu] = spare.get(c.onu, 0) + int(held)
+    for a, b in itertools.combinations(sorted(extras), 2):
+        bound = quantum + max(per_onu[a], per_onu[b])
+        gap = max(0, abs(extras[a] - extras[b]) - (spare[b] if extras[a] > extras[b] else spare[a]))
+        if gap > bound:
+            failures.append(f"contest: grants of ONUs {a} and {b} differ by at least {gap} "
+                            f"(iterations past the floor {extras}), bound {bound}")
     return failures
 
 
