@@ -414,6 +414,37 @@ async def test_sched_fairness_three_onus(dut):
 
 
 @cocotb.test()
+async def test_sched_refund(dut):
+    """A codeword that converges at the floor gives back the grant it held ahead, and a noisy ONU spends it."""
+    code = codes.r81(16)
+    env = await bring_up(dut, "test_sched_refund", code, rate=FULL_RATE)
+    failures = []
+
+    # The pool holds one grant for each codeword. Both ONUs are granted an
+    # iteration at boundary 7, so the pool is empty until the converging
+    # codeword gives its grant back at boundary 8.
+    failures += await contest(env, code, [(90, [AT_FLOOR]), (91, [RANDOM_LLRS])], credit=16,
+                              refund_matters=True)
+    failures += await contest(env, code, [(92, [AT_FLOOR]), (93, [RANDOM_LLRS, RANDOM_LLRS])], credit=16,
+                              refund_matters=True)
+    failures += await contest(env, code, [(94, [AT_FLOOR, AT_FLOOR]), (95, [RANDOM_LLRS])], credit=16,
+                              refund_matters=True)
+    await finish(env, failures)
+
+
+@cocotb.test()
+async def test_sched_late_floor_one(dut):
+    """With SC_FLOOR at 1 every grant is decided late, at the boundary just before its iteration."""
+    code = codes.r81(16)
+    env = await bring_up(dut, "test_sched_late_floor_one", code, rate=FULL_RATE)
+    await env.fw.set_budget(floor=1, cap=16)
+    failures = []
+    failures += await contest(env, code, [(96, [ConvergesAt(4)]), (97, [RANDOM_LLRS])], credit=40)
+    failures += await contest(env, code, [(98, [ConvergesAt(3)]), (99, [RANDOM_LLRS, RANDOM_LLRS])], credit=32)
+    await finish(env, failures)
+
+
+@cocotb.test()
 async def test_sched_cap_below_floor(dut):
     """SC_CAP below SC_FLOOR is accepted and the floor wins: no codeword passes the floor, and no pool is spent."""
     code = codes.r81(min(32, ZMAX))
