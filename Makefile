@@ -101,6 +101,19 @@ target2: $(VENV_STAMP)
 	  --onus $(ONUS) --noisy $(NOISY) --bursts $(TARGET2_BURSTS) --jobs $(JOBS); status=$$?; \
 	grep -o "target 2.*" $(call TARGET_LOG,test_target2_isolation); exit $$status
 
+# The two forced-stop tests at full size, with Z = 256 codewords of the
+# 12-row code; CI runs them at ZMAX=64. The figures are the lines of each
+# test's log that start with "forced stops".
+FORCED_STOP_TESTS := test_high_water_no_overflow test_overflow_above_capacity
+
+.PHONY: forced-stops-256
+
+forced-stops-256: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --tests "$(FORCED_STOP_TESTS)" --zmax 256 --seed $(SEED) --jobs $(JOBS); \
+	status=$$?; for test in $(FORCED_STOP_TESTS); do \
+	  grep -o "forced stops.*" $(BUILD)/sim_zmax256/run_seed$(SEED)/$$test/sim.log || status=1; done; \
+	exit $$status
+
 # coverage of the CI list on instrumented models, merged and checked against
 # dv/coverage_check/exclusions.csv; the figures are in build/coverage
 coverage: $(VENV_STAMP)

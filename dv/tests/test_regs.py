@@ -14,8 +14,9 @@ from tb import regmap as rm
 from tb.agents import Agent, read_int
 from tb.env import Env
 from tb.start import bring_up as shared_bring_up, named_seed, settle_grants
-from tb.line import D32, D64, LANES
+from tb.line import D32, D64, FULL_RATE, LANES
 from tb.tlm import Tlm
+from test_review import HOLD_SPAN, HOLD_WINDOW, codeword_starts, four_codeword_spans
 
 SEED = int(os.environ.get("NH_SEED", "1"))
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
@@ -1454,22 +1455,41 @@ async def test_code_reload_traffic(dut):
 
 @cocotb.test()
 async def test_high_water_no_overflow(dut):
-    """Two-codeword bursts back to back at a quarter of the line rate, sink always ready: no overflow."""
-    code = small_r81()
-
-    # A 987-bit codeword arrives every 30 cycles. Codewords may be stopped
-    # below the floor here, but the forced stops must keep ingest from overflowing.
+    """Two-codeword bursts back to back, a codeword every 30 cycles, sink always ready: no overflow."""
+    # In CI the codewords are 987 bits of Z = 16 at a quarter of the line
+    # rate, and at ZMAX=256 4,100 bits of Z = 256 at the full rate. Codewords
+    # may be stopped below the floor here, but the forced stops must keep
+    # ingest from overflowing.
+    if ZMAX >= 256:
+        code, n_tx, line = codes.r81(256), 4100, {"rate": FULL_RATE}
+        # At 4.5 dB and this code rate the delimiter would be lost, so only the codewords are noisy.
+        noise = {"codeword_ebn0": [4.5, 4.5]}
+    else:
+        code, n_tx, line = small_r81(), 987, {}
+        noise = {"ebn0_db": 4.5}
+    shorten = code.n - n_tx
     env = await bring_up(dut, "test_high_water_no_overflow", [(0, code)], allow_forced_stop=True,
-                         ready_prob=1.0, stall_prob=0.0)
+                         ready_prob=1.0, stall_prob=0.0, **line)
     checks = Checks(env)
-    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0, shorten=37)
-    words = -(-(2 * (code.n - 37)) // LANES)
+    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0, shorten=shorten)
+    words = -(-(2 * n_tx) // LANES)
+    plans = []
     for index in range(40):
-        env.burst(30 + index, 0, code, words, D64, window=4, shorten=37, ebn0_db=4.5)
+        plans.append(env.burst(30 + index, 0, code, words, D64, window=4, shorten=shorten, **noise))
         if env.mac.pending() > 2:
             await settle_grants(env)
     await settle_grants(env)
     await env.drain()
     overflows = await env.fw.read(rm.CNT_OVERFLOW)
+
+    starts = codeword_starts(env, plans, code, shorten)
+    if not checks.expect(len(starts) >= HOLD_WINDOW, f"stimulus: {len(starts)} codewords locked"):
+        await checks.finish()
+    spans = four_codeword_spans(starts)
+    average = (starts[-1] - starts[0]) / (len(starts) - 1)
+    env.log.info(f"forced stops at Z = {code.z}, two-codeword bursts: {len(starts)} codewords of {n_tx} bits, "
+                 f"{average:.1f} cycles apart on average, four consecutive ones at least {min(spans)} cycles "
+                 f"apart, {overflows} overflows")
+    checks.expect(min(spans) >= HOLD_SPAN, f"stimulus: four codewords within {min(spans)} cycles")
     checks.expect(overflows == 0, f"CNT_OVERFLOW {overflows} with the sink always ready")
     await checks.finish()

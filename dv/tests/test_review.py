@@ -14,7 +14,7 @@ from tb.agents import read_int
 from tb.env import Env
 from tb.firmware import CT_CMD_LEAD
 from tb.start import bring_up, named_seed, settle_grants
-from tb.line import D32, D64, FULL_RATE, LANES
+from tb.line import D32, D64, FULL_RATE, LANES, RANDOM_LLRS
 from tb.tlm import PROFILE_SETTLE, GrantTxn, Profile, StimulusError, Tlm
 
 SEED = int(os.environ.get("NH_SEED", "1"))
@@ -831,32 +831,58 @@ def codeword_starts(env, plans, code, shorten):
     return sorted(starts)
 
 
+# Phases of the forced-stop test: name, line rate, codewords per burst, bursts,
+# first ONU, transmitted bits per codeword, channel and whether overflow is
+# expected. At ZMAX=256 the codewords are Z = 256 at the full line rate, and
+# above the stated rate they are the shortest the line carries (N - K + 1
+# bits) with LLRs that carry nothing, so none converges. Those still come 22
+# cycles apart, slower than one iteration per codeword keeps up with, so
+# overflow may or may not happen there (None) and we record it.
+SMALL_PHASES = [
+    ("within the stated rate", 0.27, 2, 30, 0, 987, 4.5, False),
+    ("above capacity", FULL_RATE, 6, 12, 100, 987, 4.5, True),
+    ("within the stated rate again", 0.27, 2, 15, 150, 987, 4.5, False),
+]
+FULL_PHASES = [
+    ("within the stated rate", FULL_RATE, 2, 30, 0, 3400, 4.5, False),
+    ("above capacity", FULL_RATE, 6, 12, 100, 3073, RANDOM_LLRS, None),
+    ("within the stated rate again", FULL_RATE, 2, 15, 150, 3400, 4.5, False),
+]
+
+
+def four_codeword_spans(starts):
+    return [last - first for first, last in zip(starts, starts[HOLD_WINDOW - 1:])]
+
+
 @cocotb.test()
 async def test_overflow_above_capacity(dut):
-    """Short codewords within the stated rate, then faster than one iteration each allows, then within it again."""
-    code = codes.r81(min(16, ZMAX))
-    shorten = 37
+    """Short codewords within the stated rate, then faster than the stated rate, then within it again."""
+    full = ZMAX >= 256
+    code = codes.r81(256) if full else codes.r81(min(16, ZMAX))
+    phases = FULL_PHASES if full else SMALL_PHASES
     env = await bring_up(dut, "test_overflow_above_capacity", [(0, code)], ready_prob=1.0, stall_prob=0.0,
                          allow_overflow=True, allow_forced_stop=True)
-    await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0, shorten=shorten)
-    await env.cycles(60)
-    n_tx = code.n - shorten
 
-    # (name, line rate, codewords per burst, bursts, first ONU, overflow expected)
-    phases = [
-        ("within the stated rate", 0.27, 2, 30, 0, False),
-        ("above capacity", FULL_RATE, 6, 12, 100, True),
-        ("within the stated rate again", 0.27, 2, 15, 150, False),
-    ]
+    # one profile per codeword length
+    profile_of = {}
+    for n_tx in sorted({phase[5] for phase in phases}):
+        profile_of[n_tx] = len(profile_of)
+        await env.fw.set_profile(profile_of[n_tx], D64, max_err=8, window=4, code_slot=0, shorten=code.n - n_tx)
+    await env.cycles(60)
+
     errors = []
     onus_of = {}
-    for name, rate, per_burst, bursts, first_onu, overload in phases:
+    for name, rate, per_burst, bursts, first_onu, n_tx, noise_db, overload in phases:
         env.pattern.rate = rate
+        shorten = code.n - n_tx
         words = -(-(per_burst * n_tx) // LANES)
+        profile = profile_of[n_tx]
         before = await env.fw.read(rm.CNT_OVERFLOW)
         plans = []
+        # At Z = 256 and 4.5 dB the delimiter would be lost, so only the codewords are noisy there.
+        noise = {"codeword_ebn0": [noise_db] * per_burst} if full else {"ebn0_db": noise_db}
         await back_to_back(env, bursts, lambda i: plans.append(
-            env.burst(first_onu + i, 0, code, words, D64, window=4, shorten=shorten, ebn0_db=4.5)))
+            env.burst(first_onu + i, profile, code, words, D64, window=4, shorten=shorten, **noise)))
         await settle_grants(env)
         await env.drain()
         overflows = await env.fw.read(rm.CNT_OVERFLOW) - before
@@ -865,10 +891,14 @@ async def test_overflow_above_capacity(dut):
         onus_of[name] = set(range(first_onu, first_onu + bursts))
 
         starts = codeword_starts(env, plans, code, shorten)
-        spans = [last - first for first, last in zip(starts, starts[HOLD_WINDOW - 1:])]
+        if len(starts) < HOLD_WINDOW:
+            errors.append(f"stimulus: {name}: {len(starts)} codewords locked")
+            continue
+        spans = four_codeword_spans(starts)
         average = (starts[-1] - starts[0]) / (len(starts) - 1)
-        env.log.info(f"{name}: {len(starts)} codewords, {average:.1f} cycles apart on average, four "
-                     f"consecutive ones at least {min(spans)} cycles apart, {overflows} overflows")
+        env.log.info(f"forced stops at Z = {code.z}, {name}: {len(starts)} codewords of {n_tx} bits, "
+                     f"{average:.1f} cycles apart on average, four consecutive ones at least {min(spans)} "
+                     f"cycles apart, {overflows} overflows")
         if overload:
             if average >= ONE_ITERATION_CYCLES:
                 errors.append(f"stimulus: {name}: codewords {average:.1f} cycles apart on average")
@@ -876,6 +906,11 @@ async def test_overflow_above_capacity(dut):
                 errors.append(f"{name}: CNT_OVERFLOW did not rise")
             if not irq & rm.IRQ_OVERFLOW:
                 errors.append(f"{name}: IRQ_STATUS {irq:#x} without the overflow bit")
+        elif overload is None:
+            if min(spans) >= HOLD_SPAN:
+                errors.append(f"stimulus: {name}: four codewords at least {min(spans)} cycles apart")
+            if bool(overflows) != bool(irq & rm.IRQ_OVERFLOW):
+                errors.append(f"{name}: CNT_OVERFLOW rose by {overflows}, IRQ_STATUS {irq:#x}")
         else:
             if min(spans) < HOLD_SPAN:
                 errors.append(f"stimulus: {name}: four codewords within {min(spans)} cycles")
