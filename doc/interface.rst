@@ -430,7 +430,12 @@ codewords of the 12-row code at ``Z = 16`` and ``ZMAX=64`` just inside this
 limit, with any four consecutive codewords at least 75 cycles apart, and checks
 that nothing overflows (``make test TESTS=test_overflow_above_capacity``). A
 load at ``Z = 16`` reads fewer RAM words than at ``Z = 256``, so that run has a
-shorter turnaround than the figure assumes, and ``ZMAX=256`` was not run.
+shorter turnaround than the figure assumes. ``make forced-stops-256`` runs the
+same test at ``ZMAX=256`` with ``Z = 256`` codewords at the full line rate.
+Codewords of 3,400 bits that do not converge, with any four consecutive ones
+at least 74 cycles apart, cause no overflow. Neither do the shortest codewords
+(3,073 bits, with LLRs that carry nothing), at least 65 cycles apart, which is
+as close as the line brings them at that size.
 
 Faster than that, ingest can overflow, and it always does once codewords come
 faster than one every 18 cycles for longer than the free ingest slots can
