@@ -93,6 +93,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | `elab` | Yosys reads the whole design and fails on latches, loops, undriven and multiply driven nets |
 | `test TESTS=test_shortening_sweep_full` | The shortening sweep over every RAM offset, outside the CI list for its length |
 | `target1`, `target2` | Targets 1 and 2 at `TARGET_ZMAX` (256 unless set) with 200 and 128 bursts |
+| `forced-stops-256` | The two forced-stop tests at `ZMAX=256` with full-size codewords |
 | `test-co`, `test-dc`, `test-sc`, `test-rg` | One unit testbench |
 | `equiv-col COL_REV=<rev>`, `equiv-dc-links` | The column slice, or the decoder's wiring, proved equal to an earlier revision after a rewrite |
 | `delineation` | Target 4 on the correlator unit, 10,000 bursts and 10,000 noise-only windows |
@@ -112,6 +113,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Target 2, 4 noisy ONUs of 32 at 2.0 dB, quiet ones at 3.15 dB, line at 0.965 words per cycle (target: quiet codewords bit-exact and within 1,500 cycles at `ZMAX=256`) | 496 of 496 quiet codewords match their isolated decode, at most 903 cycles (mean 642) from the last coded bit to the last beat | `make target2` |
 | Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 20 cycles (24 once in 36), 101.0 cycles per floor codeword, when the last iteration is announced, as the scheduler does for codewords that end at the floor, the cap or a refused grant. 24 cycles (28 once), 102.0, when the stop is decided at the boundary, as for converged codewords and forced stops | `make test TESTS="dc_turnaround dc_turnaround_decided"` |
 | Forced stops, 987-bit codewords at `Z = 16` (specification: no overflow while four consecutive codewords start at least 72 cycles apart) | no overflow at one codeword every 30 cycles (34 codewords stopped below the floor), and none at 75 cycles for four. Above the limit, at 7.4 cycles per codeword, 6 bursts aborted on overflow and counted | `make test TESTS="test_high_water_no_overflow test_overflow_above_capacity"` |
+| Forced stops at full size, `Z = 256` codewords of the 12-row code at the full line rate | no overflow: 2-codeword bursts at 30 cycles per codeword (closest four 88 cycles apart), 3,400-bit codewords that do not converge with four consecutive ones 74 cycles apart, and the shortest codewords 65 cycles apart | `make forced-stops-256` |
 | Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.69 iterations on average, 3 codewords stopped below the floor, no overflow | `make test TESTS=test_short_burst_stress` |
 | RTL coverage over the CI list (target: 90 % of lines and branches) | 99.3 % of lines (2,427 of 2,445), 98.5 % of branches (861 of 874), all 10 cover points of the test plan with every bin, 3 of 3 checker cover properties; 4 state-register defaults excluded | `make coverage` |
 | Formal proofs | 9 of 9 pass: ingest slots, burst table and counters unbounded; reorder order and owners bounded to 18 cycles, its progress bound to 30, code slot uses to 40; 3 cover runs reached. 7 of 7 planted faults caught | `make formal`, `make formal-faults` |
@@ -162,7 +164,7 @@ after their last RTL changes, `nh_sc` is older than its forced-stop rule, and
 | --- | --- |
 | CI on 2 cores | An earlier tree of this version took 87 minutes under `taskset -c 0,1` with the mutants, on a machine shared with other jobs, inside the 120-minute limit but far over the 30-minute aim. The tree as it stands has not been run on 2 cores |
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround`, a listed failing test). Converged codewords and forced stops are decided at the boundary and cost 24 (`dc_turnaround_decided`, a listed failing test) |
-| The forced-stop limit is checked at `Z = 16` only | The specification's limit of four codewords in 72 cycles comes from the design's figures and a cycle model that is not in the tree. The tests run at `Z = 16` and `ZMAX=64`, where loads are shorter than at `Z = 256`. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
+| The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords: no overflow with four consecutive codewords 74 cycles apart, nor at 65 cycles, the closest the line brings the shortest codewords at that size, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
 | The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate. A rewrite of the slice's selects, rotator and adders took 6.5 % off at 256 and 17 % at 64 |
 | `make synth` is not complete at `ZMAX=256` | `nh_top` over its unit models has not been synthesized, so paths between units are not timed. Six units were not run again after their last RTL changes (see Results). The BC reports and models of `nh_dc` and `nh_ig` were not written, and their WC reports came from the STA script run by hand through the flow. Both corners in one OpenSTA run stalled on `nh_dc_unload`, so each corner now runs on its own |
 | Untimed new paths | The decoder's new path from the scheduler's stop decision through the unload request selection into the unload start registers (an adder included), and the scheduler's mark decision, have not been synthesized. `nh_dc_msg`'s `bank_read` output, used only by the checker, has 29 ps of margin |
@@ -174,5 +176,4 @@ after their last RTL changes, `nh_sc` is older than its forced-stop rule, and
 | Not checked by a test | The decoder's assertions against planted faults. Saturation of `ONU_FAILED` and `ONU_MISS`, which count by one and would need 2^32 updates (`ONU_CORR` saturates in `make test-rg`, and the global counters are proved in `make formal`) |
 | Formal proofs are shallow in reorder | `ro_flow` is bounded to 18 cycles and sees about two codewords per burst; run time grows steeply beyond. `gs_uses` reaches about one accepted grant. Some assumptions of the proof environments are not in the specification: a descriptor is loaded at least 2 cycles after admission, at most 2 pages per codeword at the reduced size, a fixed codeword count per tag. Not proved at all: the cut and assembly in ingest, the correlator, the decoder, the scheduler, the code table and the per-ONU counters |
 | Coverage gaps | Uncovered: the short-divisor arm of acceptance (`nh_gs_accept.v`, only for a grant of under 64 bits, which is always rejected), the overrun guards of ingest assembly, a non-last codeword shorter than one word in the cut and slot memory (refused by acceptance, so likely unreachable, not proved), a per-ONU miss meeting a counted record with the statistics queue full, an aborted burst whose last record leaves in the wait before its aborted records, a boundary of a slot still loading in the scheduler, a lock with no payload words in the correlator. Toggle and expression coverage are not collected, code that elaborates only at other `ZMAX` values is not measured, and the case of high water while noisy codewords hold all four decoder slots has no cover point |
-| The testbench's scheduler model lags the design | `dv/tb/sched.py` grants extra iterations at the boundary itself, not one boundary ahead. Its contests pass because their codewords never converge; with a converging codeword that holds a grant against a tight pool it would count differently |
 | Layout | `make pnr` is not built |
