@@ -117,8 +117,10 @@ equiv:
 # make synth maps every distinct module of the full-size design once: the
 # units, the decoder's sub-units and the ingest assembly engine on their own,
 # then the decoder, ingest and the top with those as black boxes, timed in
-# OpenSTA through models written from the unit netlists. synth-units maps the units and sub-units at ZMAX=64. Two flow
-# jobs run at a time to bound memory, the largest first.
+# OpenSTA through models written from the unit netlists. The top's reports
+# add the worst path between each pair of units. synth-units maps the units
+# and sub-units at ZMAX=64. Two flow jobs run at a time to bound memory, the
+# largest first.
 SYN_ZMAX := 256
 SYN_UNIT_ZMAX := 64
 SYN_JOBS ?= 2
@@ -139,10 +141,10 @@ SYN_RESULTS = $(SYN_WORK)/results/asap7/$(1)_z$(2)/base
 SYN_REPORTS = $(foreach design,$(1),$(SYN_WORK)/reports/asap7/$(design)_z$(2)/base)
 SYN_MODEL = $(SYN_WORK)/models/$(1)_z$(2)_WC.lib
 
-# one target per design and ZMAX, such as syn-unit-nh_dc_col-256. A unit's
-# report and model are redone only where they are older than its netlist (the
-# last corner's are checked, because the corners run in order), and
-# the decoder and top are always timed again over the current models. Every
+# one target per design and ZMAX, such as syn-unit-nh_dc_col-256. A report
+# and model are redone only where they are older than the netlist or, for the
+# decoder, ingest and top, than a model they read (the last corner's are
+# checked, because the corners run in order). Every
 # report comes from OpenSTA through syn/nh_sta.tcl, one run per corner of
 # syn/config.mk. A timing run that passes SYN_STA_LIMIT is killed and leaves no
 # report, so a stall fails its target.
@@ -150,6 +152,8 @@ syn_design = $(word 1,$(subst -, ,$*))
 syn_zmax = $(word 2,$(subst -, ,$*))
 syn_netlist = $(call SYN_RESULTS,$(1),$(2))/1_2_yosys.v
 syn_stale = test $(1) -nt $(call syn_netlist,$(2),$(3)) ||
+syn_models = $(foreach box,$(1),$(call SYN_MODEL,$(box),$(2)) $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,$(box),$(2))))
+syn_stale_over = $(foreach file,$(call syn_netlist,$(2),$(3)) $(call syn_models,$(4),$(3)),test $(1) -nt $(file) &&) true ||
 
 .PHONY: test-co test-dc test-sc accuracy delineation mutants synth synth-units syn-flow-home
 
@@ -179,20 +183,26 @@ syn-model-%: syn-flow-home
 
 syn-nh_dc-%: $(foreach part,$(SYN_DC_PARTS),syn-model-$(part)-%)
 	$(call SYN_FLOW,nh_dc,$*) $(call syn_netlist,nh_dc,$*)
-	$(call SYN_STA,nh_dc,$*,report+model)
+	$(call syn_stale_over,$(subst _WC.lib,_BC.lib,$(call SYN_MODEL,nh_dc,$*)),nh_dc,$*,$(SYN_DC_PARTS)) \
+	  $(call SYN_STA,nh_dc,$*,report+model)
 	test -f $(call SYN_REPORTS,nh_dc,$*)/1_Post_synthesis.rpt -a -f $(call SYN_MODEL,nh_dc,$*) -a \
+	  -f $(call SYN_REPORTS,nh_dc,$*)/1_Post_synthesis_BC.rpt -a \
 	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,nh_dc,$*))
 
 syn-nh_ig-%: $(foreach part,$(SYN_IG_PARTS),syn-model-$(part)-%)
 	$(call SYN_FLOW,nh_ig,$*) $(call syn_netlist,nh_ig,$*)
-	$(call SYN_STA,nh_ig,$*,report+model)
+	$(call syn_stale_over,$(subst _WC.lib,_BC.lib,$(call SYN_MODEL,nh_ig,$*)),nh_ig,$*,$(SYN_IG_PARTS)) \
+	  $(call SYN_STA,nh_ig,$*,report+model)
 	test -f $(call SYN_REPORTS,nh_ig,$*)/1_Post_synthesis.rpt -a -f $(call SYN_MODEL,nh_ig,$*) -a \
+	  -f $(call SYN_REPORTS,nh_ig,$*)/1_Post_synthesis_BC.rpt -a \
 	  -f $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,nh_ig,$*))
 
 syn-nh_top-%: $(foreach unit,$(SYN_UNITS),syn-model-$(unit)-%) syn-nh_ig-% syn-nh_dc-%
 	$(call SYN_FLOW,nh_top,$*) $(call syn_netlist,nh_top,$*)
-	$(call SYN_STA,nh_top,$*,report)
-	test -f $(call SYN_REPORTS,nh_top,$*)/1_Post_synthesis.rpt
+	$(call syn_stale_over,$(call SYN_REPORTS,nh_top,$*)/1_Post_synthesis_BC.rpt,nh_top,$*,$(SYN_UNITS) nh_ig nh_dc) \
+	  $(call SYN_STA,nh_top,$*,report+boxes)
+	test -f $(call SYN_REPORTS,nh_top,$*)/1_Post_synthesis.rpt -a \
+	  -f $(call SYN_REPORTS,nh_top,$*)/1_Post_synthesis_BC.rpt
 
 # Every design is attempted before the report, which fails on any missing one
 synth:

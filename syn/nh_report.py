@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Print cell, flop, macro and setup figures from the flow's synthesis reports."""
+"""Print cell, flop and macro counts, setup and hold slack per corner and run times
+from the flow's synthesis reports."""
 
 import argparse
 import re
@@ -7,8 +8,12 @@ import sys
 from pathlib import Path
 
 STAT = "synth_stat.txt"
-TIMING = "1_Post_synthesis.rpt"
+# syn/nh_sta.tcl keeps the flow's report name for the setup corner
 SETUP_CORNER = "WC"
+CORNERS = ("WC", "BC")
+TIMING = {"WC": "1_Post_synthesis.rpt", "BC": "1_Post_synthesis_BC.rpt"}
+SYNTH_LOGS = ("1_1_yosys_canonicalize.log", "1_2_yosys.log", "1_synth.log")
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)", re.M)
 
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
 MACRO = re.compile(r"^fake")
@@ -81,24 +86,48 @@ def section(sections, key, path):
     raise ReportError(f"{path}: section '{key}' missing")
 
 
-def worst_path(path):
-    sections = timing_sections(read(path))
-    body = section(sections, "report_checks -path_delay max", path)
+def check_slack(sections, key, path):
+    body = section(sections, key, path)
     start = re.search(r"^Startpoint: (\S+)", body, flags=re.M)
     end = re.search(r"^Endpoint: (\S+)", body, flags=re.M)
-    # A path timed at one corner does not name it. The report's corner section
-    # does, and without one the report is that of syn/nh_sta.tcl, which gives
-    # this name to the report of the setup corner alone.
-    corner = re.search(r"^(?:Corner|Scene): (\S+)", body, flags=re.M)
-    if not corner and "Post synthesis corner" in sections:
-        corner = re.search(r"^Corner: (\S+)", sections["Post synthesis corner"], flags=re.M)
-    corner = corner.group(1) if corner else SETUP_CORNER
     slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", body, flags=re.M)
     if not (start and end and slack):
-        raise ReportError(f"{path}: setup path not parsed")
-    if corner != SETUP_CORNER:
-        raise ReportError(f"{path}: worst setup path at corner {corner}, not {SETUP_CORNER}")
-    return {"start": start.group(1), "end": end.group(1), "slack": float(slack.group(1))}
+        raise ReportError(f"{path}: path of '{key}' not parsed")
+    return start.group(1), end.group(1), float(slack.group(1))
+
+
+def corner_timing(path, corner):
+    # Every report of syn/nh_sta.tcl names its corner in a section of its own
+    sections = timing_sections(read(path))
+    found = re.search(r"^Corner: (\S+)", section(sections, "Post synthesis corner", path),
+                      flags=re.M)
+    if not found or found.group(1) != corner:
+        raise ReportError(f"{path}: report is not of corner {corner}")
+    start, end, setup = check_slack(sections, "report_checks -path_delay max", path)
+    hold = check_slack(sections, "report_checks -path_delay min", path)[2]
+    return {"start": start, "end": end, "setup": setup, "hold": hold}
+
+
+def elapsed(path):
+    # the run time at the end of a flow log or an OpenSTA log, in seconds
+    found = ELAPSED.findall(path.read_text(errors="replace")) if path.is_file() else []
+    if not found:
+        return None
+    hours, minutes, seconds = found[-1]
+    return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+
+
+def run_times(directory):
+    # Synthesis is the flow's three steps. Timing is the newest OpenSTA run of
+    # each corner, whose log stem names its steps and corner.
+    logs = directory.parents[3] / "logs" / directory.relative_to(directory.parents[2])
+    synth = [elapsed(logs / name) for name in SYNTH_LOGS]
+    sta = []
+    for corner in CORNERS:
+        runs = sorted(logs.glob(f"1_3_sta_*_{corner}.log"), key=lambda log: log.stat().st_mtime)
+        sta.append(elapsed(runs[-1]) if runs else None)
+    return {"synth_s": None if None in synth else sum(synth),
+            "sta_s": None if None in sta else sum(sta)}
 
 
 def instances(rows, top, path):
@@ -142,12 +171,19 @@ def main():
             failed = True
             continue
         # a design without timing keeps its cell figures for the totals
-        try:
-            rows[name].update(worst_path(directory / TIMING))
-        except ReportError as error:
-            print(f"error: {error}", file=sys.stderr)
-            rows[name].update(start="-", end="-", slack=None)
-            failed = True
+        rows[name].update(start="-", end="-")
+        for corner in CORNERS:
+            try:
+                timing = corner_timing(directory / TIMING[corner], corner)
+            except ReportError as error:
+                print(f"error: {error}", file=sys.stderr)
+                rows[name].update({f"{corner}_setup": None, f"{corner}_hold": None})
+                failed = True
+                continue
+            rows[name].update({f"{corner}_setup": timing["setup"], f"{corner}_hold": timing["hold"]})
+            if corner == SETUP_CORNER:
+                rows[name].update(start=timing["start"], end=timing["end"])
+        rows[name].update(run_times(directory))
 
     counts = {}
     if args.top and len(rows) == len(names):
@@ -157,22 +193,42 @@ def main():
             print(f"error: {error}", file=sys.stderr)
             failed = True
 
-    print(f"{'design':<14} {'instances':>9} {'cells':>9} {'cells x inst':>12} {'flops':>8} "
-          f"{'macros':>6} {'WC slack ps':>11}  worst setup path")
+    def number(value, form):
+        return "-" if value is None else format(value, form)
+
+    def minutes(seconds):
+        return number(None if seconds is None else seconds / 60, ".1f")
+
+    slack_titles = [f"{corner} {check}" for corner in CORNERS for check in ("setup", "hold")]
+    print(f"{'design':<14} {'inst':>5} {'cells':>9} {'cells x inst':>12} {'flops':>8} {'macros':>6} "
+          + " ".join(f"{title:>9}" for title in slack_titles)
+          + f" {'syn min':>7} {'sta min':>7}  worst {SETUP_CORNER} setup path")
     for name, row in rows.items():
         count = counts.get(name)
-        slack = "-" if row["slack"] is None else f"{row['slack']:.1f}"
-        print(f"{name:<14} {count if count else '-':>9} {row['cells']:>9} "
-              f"{row['cells'] * count if count else '-':>12} {row['flops']:>8} "
-              f"{row['macros']:>6} {slack:>11}  {row['start']} -> {row['end']}")
+        slacks = [row.get(f"{corner}_{check}") for corner in CORNERS for check in ("setup", "hold")]
+        print(f"{name:<14} {count if count else '-':>5} {row['cells']:>9} "
+              f"{row['cells'] * count if count else '-':>12} {row['flops']:>8} {row['macros']:>6} "
+              + " ".join(f"{number(slack, '.1f'):>9}" for slack in slacks)
+              + f" {minutes(row['synth_s']):>7} {minutes(row['sta_s']):>7}"
+              f"  {row['start']} -> {row['end']}")
 
     # totals of every design that holds black boxes, its own logic included
     for name in rows:
         if counts and rows[name]["boxes"]:
-            print(f"{'total ' + name:<14} {'':>9} {'':>9} "
+            print(f"{'total ' + name:<14} {'':>5} {'':>9} "
                   f"{subtree(rows, counts, name, 'cells'):>12} "
                   f"{subtree(rows, counts, name, 'flops'):>8} "
                   f"{subtree(rows, counts, name, 'macros'):>6}")
+    times = [row[key] for row in rows.values() for key in ("synth_s", "sta_s")]
+    if None in times:
+        print("run time: some logs hold no elapsed time")
+    else:
+        print(f"run time: {sum(times) / 3600:.2f} h, every design synthesized and timed once in turn")
+    slacks = [row.get(f"{corner}_{check}") for row in rows.values()
+              for corner in CORNERS for check in ("setup", "hold")]
+    negative = [slack for slack in slacks if slack is not None and slack < 0]
+    if negative:
+        print(f"negative slack: {len(negative)} of {len(slacks)} checks, worst {min(negative):.1f} ps")
     return 1 if failed else 0
 
 

@@ -1,13 +1,15 @@
 # Timing of a synthesized netlist in OpenSTA, run through the flow's run target
 # with its environment, once per corner (NH_STA_CORNER). NH_STA_STEP lists the
-# steps joined by +: report writes the timing report, model writes the design's
-# timing model for the level above.
+# steps joined by +: report writes the timing report, boxes adds the worst
+# paths between black boxes to it, and model writes the design's timing model
+# for the level above.
 
 # Each corner is timed in its own run. With both corners defined in one run,
 # OpenSTA stalls on nh_dc_unload, which has about 18,000 XOR cells: report_tns
 # had not finished after 12 minutes, against under three minutes with either
 # corner alone. OpenSTA warns that the XOR arcs of the fast library do not
 # match those of the slow one, which is the likely cause.
+set started [clock milliseconds]
 set corner $::env(NH_STA_CORNER)
 set steps [split $::env(NH_STA_STEP) +]
 if { $corner ni $::env(CORNERS) } {
@@ -33,12 +35,33 @@ read_verilog $::env(OBJECTS_DIR)/1_3_sta.v
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
+# The reset net from the synchronizer at nh_top stays unbuffered until
+# placement, so its recovery and removal checks are left to the layout flow,
+# as the reset port is in a unit run.
+set sta_recovery_removal_checks_enabled 0
+
 # report in the sections and order of the flow's post-synthesis report
 proc report_section { file title command } {
   set out [open $file a]
   puts $out "\n[string repeat = 74]\n$title\n[string repeat - 74]"
   close $out
   uplevel #0 "$command >> $file"
+}
+
+# The worst path from each black box into each, at setup and hold, is added
+# to the report, so a failing path between units is seen with its pair.
+proc box_pins { box direction } {
+  get_pins -quiet -of_objects [get_cells -quiet -filter "ref_name == $box" *] \
+    -filter "direction == $direction"
+}
+
+proc box_slack { from to delay } {
+  set paths [find_timing_paths -path_delay $delay -through [box_pins $from output] \
+    -through [box_pins $to input]]
+  if { [llength $paths] == 0 } {
+    return "-"
+  }
+  format "%.2f" [get_property [lindex $paths 0] slack]
 }
 
 # Reports and models are written under a temporary name and renamed when
@@ -68,6 +91,20 @@ if { "report" in $steps } {
     "report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end"
   report_section $report "Post synthesis report_checks -unconstrained" \
     "report_checks -unconstrained -fields {slew cap input net fanout} -format full_clock_expanded"
+  if { "boxes" in $steps } {
+    set out [open $report a]
+    puts $out "\n[string repeat = 74]\nPost synthesis paths between black boxes\n[string repeat - 74]"
+    puts $out [format "%-14s %-14s %12s %12s" from to "setup slack" "hold slack"]
+    foreach from $::env(SYNTH_BLACKBOXES) {
+      foreach to $::env(SYNTH_BLACKBOXES) {
+        set setup [box_slack $from $to max]
+        if { $setup ne "-" } {
+          puts $out [format "%-14s %-14s %12s %12s" $from $to $setup [box_slack $from $to min]]
+        }
+      }
+    }
+    close $out
+  }
   file rename -force $report $final
 }
 
@@ -81,3 +118,8 @@ if { "model" in $steps } {
   write_timing_model -scene $corner -library_name $::env(DESIGN_NICKNAME)_$corner $model.tmp
   file rename -force $model.tmp $model
 }
+
+# run time in the form of the flow's own logs
+set seconds [expr {([clock milliseconds] - $started) / 1000.0}]
+puts [format "Elapsed time: %d:%05.2f\[h:\]min:sec." [expr {int($seconds) / 60}] \
+  [expr {$seconds - 60 * (int($seconds) / 60)}]]
