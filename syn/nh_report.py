@@ -12,7 +12,9 @@ STAT = "synth_stat.txt"
 SETUP_CORNER = "WC"
 CORNERS = ("WC", "BC")
 TIMING = {"WC": "1_Post_synthesis.rpt", "BC": "1_Post_synthesis_BC.rpt"}
-SYNTH_LOGS = ("1_1_yosys_canonicalize.log", "1_2_yosys.log", "1_synth.log")
+SYNTH_LOGS = ("1_1_yosys_canonicalize.log", "1_2_yosys.log")
+# the database step, which a design over black boxes does not run
+ODB_LOG = "1_synth.log"
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)", re.M)
 
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
@@ -118,10 +120,13 @@ def elapsed(path):
 
 
 def run_times(directory):
-    # Synthesis is the flow's three steps. Timing is the newest OpenSTA run of
-    # each corner, whose log stem names its steps and corner.
+    # Synthesis is the flow's Yosys steps and its database step where that
+    # ran. Timing is the newest OpenSTA run of each corner, whose log stem
+    # names its steps and corner.
     logs = directory.parents[3] / "logs" / directory.relative_to(directory.parents[2])
     synth = [elapsed(logs / name) for name in SYNTH_LOGS]
+    if (logs / ODB_LOG).is_file():
+        synth.append(elapsed(logs / ODB_LOG))
     sta = []
     for corner in CORNERS:
         runs = sorted(logs.glob(f"1_3_sta_*_{corner}.log"), key=lambda log: log.stat().st_mtime)
