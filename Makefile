@@ -73,6 +73,9 @@ test-dc: $(VENV_STAMP)
 test-sc: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests sc_unit --seed $(SEED) --jobs $(JOBS)
 
+test-rg: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --tests rg_unit --seed $(SEED) --jobs $(JOBS)
+
 accuracy: $(VENV_STAMP)
 	$(VENV)/bin/python dv/model/accuracy.py --z 256 --words 20000
 
@@ -98,6 +101,18 @@ target2: $(VENV_STAMP)
 	  --onus $(ONUS) --noisy $(NOISY) --bursts $(TARGET2_BURSTS) --jobs $(JOBS); status=$$?; \
 	grep -o "target 2.*" $(call TARGET_LOG,test_target2_isolation); exit $$status
 
+# coverage of the CI list on instrumented models, merged and checked against
+# dv/coverage_check/exclusions.csv; the figures are in build/coverage
+coverage: $(VENV_STAMP)
+	$(VENV)/bin/python dv/run.py --coverage --zmax $(ZMAX) --seed $(SEED) --onus $(ONUS) --noisy $(NOISY) \
+	  --jobs $(JOBS); status=$$?; \
+	$(VENV)/bin/python dv/coverage_check/report.py && exit $$status
+
+coverage-report: $(VENV_STAMP)
+	$(VENV)/bin/python dv/coverage_check/report.py
+
+.PHONY: coverage coverage-report
+
 # mutants, every row of the table unless MUTANT_UNITS names some units
 MUTANT_UNITS ?=
 
@@ -112,6 +127,35 @@ equiv:
 	$(PYTHON) dv/mutants/equiv/equiv.py --jobs $(EQUIV_JOBS)
 
 .PHONY: equiv
+
+# nh_dc's wiring against the revision before its check-node links were
+# rewritten as slices, with the sub-units as black boxes
+DC_LINKS_GOLD ?= 77021d5730367c0e81a68674609e9d8ee25f251e
+equiv-dc-links:
+	$(PYTHON) dv/units/dc/links_equiv.py --gold $(DC_LINKS_GOLD)
+
+.PHONY: equiv-dc-links
+
+# formal proofs at small sizes, and the deliberate faults that each must catch
+FORMAL_JOBS ?= 2
+
+formal:
+	$(PYTHON) formal/run.py --jobs $(FORMAL_JOBS)
+
+formal-faults:
+	$(PYTHON) formal/run.py --faults --jobs $(FORMAL_JOBS)
+
+.PHONY: formal formal-faults
+
+# proof of the column slice against its version at revision COL_REV
+COL_REV ?=
+COL_EQUIV_ZMAX ?= 16
+
+equiv-col:
+	@test -n "$(COL_REV)" || { echo "error: set COL_REV to the reference revision" >&2; exit 1; }
+	$(PYTHON) dv/units/dc/col_equiv.py --rev $(COL_REV) --zmax $(COL_EQUIV_ZMAX)
+
+.PHONY: equiv-col
 
 # synthesis
 # make synth maps every distinct module of the full-size design once: the
@@ -155,7 +199,7 @@ syn_stale = test $(1) -nt $(call syn_netlist,$(2),$(3)) ||
 syn_models = $(foreach box,$(1),$(call SYN_MODEL,$(box),$(2)) $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,$(box),$(2))))
 syn_stale_over = $(foreach file,$(call syn_netlist,$(2),$(3)) $(call syn_models,$(4),$(3)),test $(1) -nt $(file) &&) true ||
 
-.PHONY: test-co test-dc test-sc accuracy delineation mutants synth synth-units syn-flow-home
+.PHONY: test-co test-dc test-sc test-rg accuracy delineation mutants synth synth-units syn-flow-home
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -226,4 +270,4 @@ $(VENV_STAMP):
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/sim_zmax* $(BUILD)/sim_co $(BUILD)/sim_dc_zmax* $(BUILD)/syn $(BUILD)/mutants \
-	  $(BUILD)/blocks $(BUILD)/ci
+	  $(BUILD)/blocks $(BUILD)/ci $(BUILD)/coverage

@@ -429,6 +429,7 @@ class Env:
                 if not p.accepted:
                     self.log.info(f"epoch {i}: {p.describe()}")
                 cover.sample_prediction(p)
+            cover.sample_epoch(epoch, preds)
             for rec in epoch.records:
                 if rec.aborted:
                     cover.sample_cause(rec.cause)
@@ -439,10 +440,13 @@ class Env:
         cover.coverage_db.export_to_xml("coverage_top.xml")
         return errors
 
-    async def finish(self):
-        errors = self.check()
+    def report(self, errors, what="check failures"):
+        """Log the first 40 errors and fail the test if there are any."""
         for text in errors[:40]:
             self.log.error(text)
         if len(errors) > 40:
             self.log.error(f"... {len(errors) - 40} more")
-        assert not errors, f"{len(errors)} check failures, first: {errors[0]}"
+        assert not errors, f"{len(errors)} {what}, first: {errors[0]}"
+
+    async def finish(self):
+        self.report(self.check())
