@@ -109,8 +109,20 @@ module nh_dc_sva #(
   default disable iff (!rst_n);
 
   // message memory: one access per bank and cycle
+  // A bank's read and write flags come from one enable, so they cannot meet
+  // there. We check the requests instead, and that each lands in its own bank
+  // in the next cycle, where a misrouted write would silently take the place
+  // of a read.
+  wire [DEC_SLOTS-1:0] read_bank = p3_read ? ({{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << p3_slot) :
+      {DEC_SLOTS{1'b0}};
+  wire [DEC_SLOTS-1:0] write_bank = (s4_write && !s4_rot) ? ({{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << s4_slot) :
+      {DEC_SLOTS{1'b0}};
+
   message_bank_one_access :
-  assert property ((bank_read & bank_write) == {DEC_SLOTS{1'b0}});
+  assert property ((read_bank & write_bank) == {DEC_SLOTS{1'b0}});
+
+  message_requests_reach_banks :
+  assert property (bank_read == $past(read_bank) && bank_write == $past(write_bank));
 
   // the message read set up in p3 is the row that p2 reads
   message_read_ahead :
@@ -223,6 +235,14 @@ module nh_dc_sva #(
   assert property (dc_sc_bnd_valid |=> sc_dc_dec_valid && (sc_dc_dec_dslot == $past(
       dc_sc_bnd_dslot
   )));
+
+  // a boundary names the slot whose row wrote back two cycles before
+  boundary_after_write_back :
+  assert property (dc_sc_bnd_valid |-> $past(
+      s4_write && !s4_rot, 2
+  ) && ($past(
+      s4_slot, 2
+  ) == dc_sc_bnd_dslot));
 
   clean_iteration_stops :
   assert property (dc_sc_bnd_valid && dc_sc_bnd_clean |=> sc_dc_dec_stop);

@@ -160,6 +160,11 @@ module nh_sc_sva (
   assert property (bnd_grant |-> (sc_rg_pool_level >= 16'd16) && soft_ok_q &&
                    (dc_sc_bnd_iters < rg_sc_cap));
 
+  // At boundary i a grant ahead is for iteration i + 2, which must not pass
+  // the cap.
+  ahead_within_cap :
+  assert property (bnd_grant && !bnd_late |-> {1'b0, dc_sc_bnd_iters} + 7'd2 <= {1'b0, rg_sc_cap});
+
   pool_within_maximum :
   assert property ((sc_rg_pool_level <= rg_sc_pool_max) || (rg_sc_pool_max != $past(
       rg_sc_pool_max
