@@ -147,6 +147,13 @@ formal-faults:
 
 .PHONY: formal formal-faults
 
+# deliberate faults in the decoder and the scheduler, each of which a bound
+# checker must catch in the unit testbench
+checker-faults: $(VENV_STAMP)
+	$(VENV)/bin/python dv/checker_faults/run.py --jobs $(JOBS)
+
+.PHONY: checker-faults
+
 # proof of the column slice against its version at revision COL_REV
 COL_REV ?=
 COL_EQUIV_ZMAX ?= 16
