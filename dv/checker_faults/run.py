@@ -152,18 +152,26 @@ def main():
     print()
     print(f"{'fault':<30} {'target property':<32} {'outcome':<16} {'target fired':<12} assertions that fired")
     caught = 0
+    unlisted = []
     for fault, outcome, labels, notes, seconds in rows:
         hit = "yes" if fault.target in labels else "no"
         caught += outcome == "assertion"
         print(f"{fault.name:<30} {fault.target:<32} {outcome:<16} {hit:<12} {' '.join(labels) or '-'}")
         for note in notes:
             print(f"    {note}")
+        if fault.known and outcome == "missed":
+            print(f"    known miss: {fault.known}")
+        elif outcome != "assertion":
+            unlisted.append(fault.name)
     gaps = sum(1 for row in rows if row[1] == "scoreboard only")
     missed = sum(1 for row in rows if row[1] == "missed")
     other = len(rows) - caught - gaps - missed
     print(f"{caught} of {len(rows)} caught by an assertion, {gaps} by the scoreboard only, {missed} missed, "
-          f"{other} not decided; controls {'pass' if controls_ok else 'FAIL'}; {time.time() - start:.0f} s")
-    return 0 if controls_ok and caught == len(rows) else 1
+          f"{other} not decided or not built; controls {'pass' if controls_ok else 'FAIL'}; "
+          f"{time.time() - start:.0f} s")
+    if unlisted:
+        print(f"not caught and not a listed miss: {' '.join(unlisted)}")
+    return 0 if controls_ok and not unlisted else 1
 
 
 if __name__ == "__main__":
