@@ -1,4 +1,4 @@
-"""Deliberate test bugs in the decoder and the scheduler, one per property of their bound checkers.
+"""Deliberate test bugs in the decoder and the scheduler, each aimed at a property of their bound checkers.
 
 Each is applied to a copy of the RTL under build/ and never to the product.
 The runner expects the named unit tests to fail on an assertion of the
