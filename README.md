@@ -94,6 +94,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | `test TESTS=test_shortening_sweep_full` | The shortening sweep over every RAM offset, outside the CI list for its length |
 | `target1`, `target2` | Targets 1 and 2 at `TARGET_ZMAX` (256 unless set) with 200 and 128 bursts |
 | `forced-stops-256` | The two forced-stop tests at `ZMAX=256` with full-size codewords |
+| `checker-faults` | Planted faults (deliberate test bugs) in copies of the decoder and scheduler, each of which must fire a named assertion of their bound checkers |
 | `test-co`, `test-dc`, `test-sc`, `test-rg` | One unit testbench |
 | `equiv-col COL_REV=<rev>`, `equiv-dc-links` | The column slice, or the decoder's wiring, proved equal to an earlier revision after a rewrite |
 | `delineation` | Target 4 on the correlator unit, 10,000 bursts and 10,000 noise-only windows |
@@ -117,6 +118,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.69 iterations on average, 3 codewords stopped below the floor, no overflow | `make test TESTS=test_short_burst_stress` |
 | RTL coverage over the CI list (target: 90 % of lines and branches) | 99.3 % of lines (2,427 of 2,445), 98.5 % of branches (861 of 874), all 10 cover points of the test plan with every bin, 3 of 3 checker cover properties; 4 state-register defaults excluded | `make coverage` |
 | Formal proofs | 9 of 9 pass: ingest slots, burst table and counters unbounded; reorder order and owners bounded to 18 cycles, its progress bound to 30, code slot uses to 40; 3 cover runs reached. 7 of 7 planted faults caught | `make formal`, `make formal-faults` |
+| Decoder and scheduler checkers against planted faults | 18 of 19 faults stopped by an assertion of the bound checkers (4 of them by another assertion than the one aimed at), 1 missed, 438 s with 3 jobs | `make checker-faults` |
 | Mutants (30 rows, deliberate test bugs) | 23 killed, 7 proved equivalent, 0 waived, 0 not counted, 724 s on a clean clone with 8 cores | `make mutants` |
 | Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 117 s | `make equiv` |
 | Build of the `nh_top` simulation model at `ZMAX=64` (figure: under 5 minutes on 8 cores) | 106 s on a clean clone with 8 cores (verilate 50, C++ 41) and the two decoder libraries beside it (18 and 36 s), 46 MB of C++ | `make test` in `bash .ci/run` |
@@ -173,7 +175,8 @@ after their last RTL changes, `nh_sc` is older than its forced-stop rule, and
 | The equivalence proofs are not run through eqy or mcy | Each proof is a SymbiYosys run (`abc` signal correspondence and `pdr`) on a Yosys miter of the whole module from reset, because eqy's partitioned proof cannot hold a reset-value fault in the partition of the mutated register. M29's proof is undecided after 400 s at `ZMAX=64` and is proved at 16, a size no build ships. The proofs tie off x bits of out-of-range selects as 0 in both copies, and two rows (M03, M30) rely on a rule about a neighbouring module's output that is proved on that module |
 | Assertion changes | The decoder can withdraw a free slot in the cycle of the scheduler's load pulse while four unloads wait (the fix of D2), and the load still lands. The decoder's and the scheduler's checkers now check the slot against the decision cycle (row D4) |
 | Assumptions of the abort tests | The specification gives no time from an abort to the output, so `test_abort_stages` expects a record first shown more than 16 cycles after the abort to be aborted. Only collisions can be timed into a chosen stage from the ports |
-| Not checked by a test | The decoder's assertions against planted faults. Saturation of `ONU_FAILED` and `ONU_MISS`, which count by one and would need 2^32 updates (`ONU_CORR` saturates in `make test-rg`, and the global counters are proved in `make formal`) |
+| Not checked by a test | Saturation of `ONU_FAILED` and `ONU_MISS`, which count by one and would need 2^32 updates (`ONU_CORR` saturates in `make test-rg`, and the global counters are proved in `make formal`) |
+| Checker weaknesses | In `make checker-faults` a scheduler fault that issues admissions in back-to-back cycles is not caught: the second command is dropped at the head check, so nothing is seen at the ports, and it is not proved equivalent. Several scheduler properties take the design's own terms (`high_water`, `bnd_grant`, `soft_ok_q`, `drr_win`) as inputs, so a fault in how those are computed passes the checker and only the scheduler testbench's rule checker sees it. The decoder unit test `test_abort_train_unload_queue` does not reach its crowded queue at `ZMAX=16` and runs at 64 only |
 | Formal proofs are shallow in reorder | `ro_flow` is bounded to 18 cycles and sees about two codewords per burst; run time grows steeply beyond. `gs_uses` reaches about one accepted grant. Some assumptions of the proof environments are not in the specification: a descriptor is loaded at least 2 cycles after admission, at most 2 pages per codeword at the reduced size, a fixed codeword count per tag. Not proved at all: the cut and assembly in ingest, the correlator, the decoder, the scheduler, the code table and the per-ONU counters |
 | Coverage gaps | Uncovered: the short-divisor arm of acceptance (`nh_gs_accept.v`, only for a grant of under 64 bits, which is always rejected), the overrun guards of ingest assembly, a non-last codeword shorter than one word in the cut and slot memory (refused by acceptance, so likely unreachable, not proved), a per-ONU miss meeting a counted record with the statistics queue full, an aborted burst whose last record leaves in the wait before its aborted records, a boundary of a slot still loading in the scheduler, a lock with no payload words in the correlator. Toggle and expression coverage are not collected, code that elaborates only at other `ZMAX` values is not measured, and the case of high water while noisy codewords hold all four decoder slots has no cover point |
 | Layout | `make pnr` is not built |
