@@ -69,6 +69,11 @@ CI_TESTS = [
     "test_counter_meets_apb",
     "test_target1_line_rate",
     "test_target2_isolation",
+    "test_miss_run_counters",
+    "test_miss_storm_counters",
+    "test_abort_after_delivery",
+    "test_short_iteration_code",
+    "test_reject_short_codeword",
     "co_unit",
     "dc_unit",
     "dc_turnaround",
@@ -79,7 +84,8 @@ CI_TESTS = [
 ]
 
 # top-level test modules, each in dv/tests; test names are unique across them
-TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs", "test_abort", "test_targets")
+TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs", "test_abort", "test_targets",
+                           "test_corners")
                if (DV / "tests" / f"{m}.py").exists()]
 
 # Inter-unit nets of nh_top that tests watch, read only, to see in which stage
