@@ -4,7 +4,7 @@ from pathlib import Path
 
 SHORT = {"NH_CO_BURSTS": "500", "NH_CO_WINDOWS": "500"}
 FULL = {"NH_CO_BURSTS": "10000", "NH_CO_WINDOWS": "10000"}
-TESTS = ["test_co_rules", "test_co_delineation"]
+TESTS = ["test_co_rules", "test_co_delineation", "test_co_zero_words"]
 
 
 def sources(root):

@@ -219,7 +219,7 @@ class Bench:
             groups[-1][2].append((llr, last))
         locked = [w for w in line.windows if w.lock >= 0]
         # a burst aborted by the sequencer before its first word may send nothing
-        must = [w for w in locked if w.abort_after < 0 and w.collision_word < 0]
+        must = [w for w in locked if w.abort_after < 0 and w.collision_word < 0 and w.words]
         if not len(must) <= len(groups) <= len(locked):
             errors.append(f"{len(groups)} bursts on the payload output, expected {len(must)} to {len(locked)}")
         by_ctx = {g[1]: g for g in groups}
@@ -232,6 +232,9 @@ class Bench:
             if w.ctx not in by_ctx:
                 if w in must:
                     errors.append(f"{where}: no payload")
+                continue
+            if not w.words:
+                errors.append(f"{where}: payload after a lock with no payload words")
                 continue
             tag, ctx, words = by_ctx[w.ctx]
             if tag != w.tag:
@@ -306,6 +309,29 @@ def build_line(rng, bursts, noise_windows, flip, mix=True):
     return line
 
 
+def zero_word_line(rng, bursts):
+    """Bursts that alternate between no payload words and a few, each window opening in the word after the last."""
+    line = Line(rng)
+    line.idle(3)
+    lanes = rng.permutation(LANES)
+    for i in range(bursts):
+        words = 0 if i % 2 == 0 else int(rng.integers(1, 3))
+        ctx = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 1 << 59)) << 62)
+        win = Window(i % TAGS, len(line.llr), 4, D64, 8, words, ctx)
+        lane = int(lanes[i % LANES])
+        lead = int(rng.integers(0, 2)) * LANES + (lane - 63 - D64.length) % LANES
+        head = preamble(lead + (lead & 1))[:lead]
+        bits = np.concatenate([head, preamble(64), D64.bits(),
+                               rng.integers(0, 2, size=LANES * words).astype(np.uint8)])
+        start = line.bits(bits)
+        win.true_lock = start + lead + 64 + D64.length - 1
+        win.window = max(4, (win.true_lock - LANES * win.open_word) // LANES + 1)
+        line.windows.append(win)
+        line.idle(int(rng.integers(0, 2)))
+    line.idle(4)
+    return line
+
+
 async def run_bench(dut, line, name):
     predict(line)
     for w in line.windows:
@@ -365,3 +391,21 @@ async def test_co_delineation(dut):
     assert not errors, f"{len(errors)} mismatches against the rule, first: {errors[0]}"
     assert misses <= 10 * BURSTS / 10000, f"{misses} misses in {BURSTS} bursts"
     assert false_locks == 0, f"{false_locks} false locks"
+
+
+@cocotb.test()
+async def test_co_zero_words(dut):
+    """A lock on a window of no payload words sends nothing, raises no event and leaves the next window clean."""
+    rng = np.random.default_rng(SEED * 31 + 3)
+    line = zero_word_line(rng, 120)
+    bench, errors = await run_bench(dut, line, "zero words")
+    empty = [w for w in line.windows if not w.words]
+    dut._log.info(f"{len(line.windows)} windows, {len(empty)} with no payload words, {len(bench.events)} events")
+    for text in errors[:20]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
+    assert all(w.lock == w.true_lock for w in line.windows), "a delimiter did not lock where it was placed"
+    assert not bench.events, f"events {bench.events[:4]} on a line without misses or collisions"
+    straight = sum(1 for a, b in zip(line.windows, line.windows[1:])
+                   if not a.words and b.open_word == a.lock // LANES + 1)
+    assert straight, "no window opens in the word after a lock with no payload words"
