@@ -72,6 +72,7 @@ CI_TESTS = [
     "test_miss_run_counters",
     "test_miss_storm_counters",
     "test_abort_after_delivery",
+    "test_abort_at_record_beat",
     "test_short_iteration_code",
     "test_reject_short_codeword",
     "co_unit",

@@ -8,6 +8,7 @@ import numpy as np
 from nh_model import codes
 
 from tb import regmap as rm
+from tb.agents import Agent, read_int
 from tb.line import D64, FULL_RATE, LANES
 from tb.start import bring_up, settle_grants
 
@@ -42,6 +43,59 @@ def wide_code(z, seed=64):
     code = codes.Code("wide", m_b, n_b, z, enable, shift, middle)
     assert code.row_weights.max() <= 24
     return code
+
+
+class LoadWatch(Agent):
+    """Cycles from each load command of a decoder slot to that slot's first iteration boundary."""
+
+    def __init__(self, env):
+        super().__init__(env.engine)
+        self.loads = {}
+        self.gaps = []
+
+    def reset_done(self):
+        self.loads = {}
+
+    def sample(self):
+        if self.engine.in_reset:
+            return
+        dut = self.dut
+        if read_int(dut.dc_sc_bnd_valid):
+            start = self.loads.pop(read_int(dut.dc_sc_bnd_dslot), None)
+            if start is not None:
+                self.gaps.append(self.engine.cycle - start)
+        if read_int(dut.sc_dc_load_valid):
+            self.loads[read_int(dut.sc_dc_load_dslot)] = self.engine.cycle
+
+
+class SinkRelease(Agent):
+    """Opens the held sink a set number of cycles after the next abort, and notes what the output showed then."""
+
+    def __init__(self, env):
+        super().__init__(env.engine)
+        self.env = env
+        self.delay = None
+        self.abort_cycle = None
+        self.shown = None
+
+    def arm(self, delay):
+        self.delay = delay
+        self.abort_cycle = None
+        self.shown = None
+        self.env.sink.ready_prob = 0.0
+
+    def edge(self):
+        if self.abort_cycle is not None and self.engine.cycle >= self.abort_cycle + self.delay:
+            self.env.sink.ready_prob = 1.0
+            self.delay = self.abort_cycle = None
+
+    def sample(self):
+        if self.engine.in_reset or self.delay is None or self.abort_cycle is not None:
+            return
+        dut = self.dut
+        if read_int(dut.gs_abort_valid):
+            self.abort_cycle = self.engine.cycle
+            self.shown = bool(read_int(dut.out_tvalid) and read_int(dut.out_tuser))
 
 
 def predictions_of(env, plans):
@@ -157,23 +211,88 @@ async def test_abort_after_delivery(dut):
 
 
 @cocotb.test()
-async def test_short_iteration_code(dut):
-    """A four-row code of 64 columns, whose 16-cycle iteration is shorter than a slot load."""
-    code = wide_code(16)
-    env = await bring_up(dut, "test_short_iteration_code", [(1, code)])
+async def test_abort_at_record_beat(dut):
+    """Collisions that land while the burst's only record beat waits at a held sink, opened a few cycles later."""
+    code = r81(64)
+    env = await bring_up(dut, "test_abort_at_record_beat", [(0, code)], rate=0.012, ready_prob=1.0,
+                         stall_prob=0.0)
     fw = env.fw
-    await fw.set_profile(2, D64, max_err=8, window=4, code_slot=1)
+    release = env.engine.add(SinkRelease(env))
+    await fw.set_profile(0, D64, max_err=8, window=8, code_slot=0)
     await env.cycles(60)
-    for i in range(6):
-        env.burst(50 + i % 3, 2, code, (3 * code.n) // LANES, D64, window=4, ebn0_db=4.5 + 0.5 * (i % 3))
+
+    words = (code.n + code.n - code.k - 100) // LANES
+    pairs = []
+    for delay in range(10):
+        victim = env.burst(70 + delay, 0, code, words, D64, window=8, ebn0_db=6.0, back_words=0)
+        collider = env.burst(80 + delay, 0, code, words, D64, window=8, ebn0_db=6.0, collide=True,
+                             open_word=victim.last_word - 1)
+        while env.pma.next_word < victim.open_word:
+            await env.cycles(4)
+        release.arm(delay)
+        while release.delay is not None:
+            await env.cycles(4)
+        pairs.append((victim, collider, delay, release.shown))
         await settle_grants(env)
     await env.drain()
     await env.check_statistics()
     errors = env.check()
+
+    collisions = 0
+    outcome = []
+    for victim, collider, delay, shown in pairs:
+        v, c = predictions_of(env, (victim, collider))
+        if v.cause != rm.CAUSE_COLLISION or c.cause != rm.CAUSE_NONE or v.count != 1:
+            errors.append(f"stimulus: pair {delay} not a collision in the padding: {v.describe()}; {c.describe()}")
+            continue
+        collisions += 1
+        recs = [rec for rec in env.epoch.records if rec.burst == v.burst]
+        if shown and (len(recs) != 1 or recs[0].aborted):
+            errors.append(f"{v.describe()}: record beat shown at the abort, then {[r.brief() for r in recs]}")
+        kinds = "".join("a" if rec.aborted else "n" for rec in recs)
+        outcome.append(f"{delay}:{'shown' if shown else 'not shown'}:{kinds}")
+    env.log.info(f"sink opened this many cycles after the abort, and outcome: {' '.join(outcome)}")
+    if not any(shown for *_, shown in pairs):
+        errors.append("stimulus: no record beat waited at the output when its burst was aborted")
+    count = await fw.read(rm.CNT_COLLISION)
+    if count != collisions:
+        errors.append(f"CNT_COLLISION reads {count} after {collisions} collisions")
+    env.report(errors)
+
+
+@cocotb.test()
+async def test_short_iteration_code(dut):
+    """Four-row codes of 64 and of 16 columns, whose 16-cycle iterations are shorter than a slot load."""
+    wide = wide_code(16)
+    narrow = codes.random_code(np.random.default_rng(16), 4, 16, 16, name="narrow")
+    env = await bring_up(dut, "test_short_iteration_code", [(1, wide), (0, narrow)])
+    watch = env.engine.add(LoadWatch(env))
+    fw = env.fw
+    await fw.set_profile(2, D64, max_err=8, window=4, code_slot=1)
+    await fw.set_profile(3, D64, max_err=8, window=4, code_slot=0)
+    await env.cycles(60)
+
+    gaps = {}
+    for number, code in ((2, wide), (3, narrow)):
+        watch.gaps = []
+        for i in range(6):
+            env.burst(50 + i % 3, number, code, (3 * code.n) // LANES, D64, window=4, ebn0_db=4.5 + 0.5 * (i % 3))
+            await settle_grants(env)
+        await env.drain()
+        gaps[code.name] = list(watch.gaps)
+    await env.check_statistics()
+    errors = env.check()
+
     decoded = [rec for rec in env.epoch.records if not rec.aborted]
     several = [rec for rec in decoded if rec.iters >= 2]
-    if len(decoded) < 15 or not several:
+    if len(decoded) < 30 or not several:
         errors.append(f"stimulus: {len(decoded)} decoded records, {len(several)} of them over one iteration")
+    for name, found in gaps.items():
+        if found:
+            env.log.info(f"{name}: cycles from a load command to the slot's first boundary: {min(found)} to "
+                         f"{max(found)} over {len(found)} loads")
+        else:
+            errors.append(f"{name}: no iteration boundary followed a load command")
     env.report(errors)
 
 
