@@ -73,6 +73,7 @@ CI_TESTS = [
     "test_miss_storm_counters",
     "test_abort_after_delivery",
     "test_abort_at_record_beat",
+    "test_tag_reuse_after_delivery",
     "test_short_iteration_code",
     "test_reject_short_codeword",
     "co_unit",

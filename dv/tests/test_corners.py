@@ -261,6 +261,57 @@ async def test_abort_at_record_beat(dut):
 
 
 @cocotb.test()
+async def test_tag_reuse_after_delivery(dut):
+    """A grant accepted between a burst's last record and a collision in its padding decodes in full."""
+    code = r81(64)
+    env = await bring_up(dut, "test_tag_reuse_after_delivery", [(0, code)], rate=0.008, ready_prob=1.0,
+                         stall_prob=0.0)
+    fw = env.fw
+    await fw.set_profile(0, D64, max_err=8, window=8, code_slot=0)
+    await env.cycles(60)
+
+    # The burst table hands out its lowest free entry, so a grant accepted
+    # after the delivered burst's entry is freed may take the same one.
+    words = (code.n + code.n - code.k - 100) // LANES
+    trials = []
+    for trial in range(4):
+        onu = 100 + 3 * trial
+        victim = env.burst(onu, 0, code, words, D64, window=8, ebn0_db=6.0, back_words=0)
+        collider = env.burst(onu + 1, 0, code, words, D64, window=8, ebn0_db=6.0, collide=True,
+                             open_word=victim.last_word)
+        await settle_grants(env)
+        while not any(rec.onu == onu for rec in env.epoch.records):
+            if env.pma.next_word > collider.open_word:
+                break
+            await env.cycles(1)
+        delivered = env.engine.cycle
+        late = env.burst(onu + 2, 0, code, 8, D64, window=8, ebn0_db=6.0)
+        await settle_grants(env)
+        trials.append((victim, collider, late, delivered))
+        while env.pma.next_word <= late.last_word:
+            await env.cycles(20)
+    await env.drain()
+    await env.check_statistics()
+    errors = env.check()
+
+    between = 0
+    for victim, collider, late, delivered in trials:
+        v, c, g = predictions_of(env, (victim, collider, late))
+        opened = env.epoch.word_cycle[collider.open_word]
+        if v.cause != rm.CAUSE_COLLISION or c.cause != rm.CAUSE_NONE or g.cause != rm.CAUSE_NONE:
+            errors.append(f"stimulus: not a collision followed by two clean bursts: {v.describe()}; "
+                          f"{c.describe()}; {g.describe()}")
+        recs = [rec for rec in env.epoch.records if rec.burst == v.burst]
+        if recs and not recs[0].aborted and delivered < late.txn.cycle < opened:
+            between += 1
+        env.log.info(f"burst {v.burst}: record at cycle {delivered}, next grant accepted at {late.txn.cycle}, "
+                     f"colliding window at {opened}")
+    if not between:
+        errors.append("stimulus: no grant was accepted between a delivered record and the collision")
+    env.report(errors)
+
+
+@cocotb.test()
 async def test_short_iteration_code(dut):
     """Four-row codes of 64 and of 16 columns, whose 16-cycle iterations are shorter than a slot load."""
     wide = wide_code(16)
