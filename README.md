@@ -165,6 +165,8 @@ after their last RTL changes, `nh_sc` is older than its forced-stop rule, and
 | Issue | Reason or figure |
 | --- | --- |
 | CI on 2 cores | An earlier tree of this version took 87 minutes under `taskset -c 0,1` with the mutants, on a machine shared with other jobs, inside the 120-minute limit but far over the 30-minute aim. The tree as it stands has not been run on 2 cores |
+| A collision in the padding of a delivered burst | The burst table entry is freed when the burst's last record leaves, while the line may still carry the burst's padding. A collision that lands there is dropped, so `CNT_COLLISION` misses it (`test_abort_after_delivery`, 5 of 8 counted, a listed failing test). Worse, if a later grant has taken the freed tag meanwhile, the collision lands on the new burst and reorder releases an entry that is not allocated (`test_tag_reuse_after_delivery`, a listed failing test), so one burst's abort reaches another. The entry must be held until the line has finished with the burst as well |
+| Per-ONU miss counts under a miss storm | Misses on consecutive words at full rate push per-ONU counter updates faster than the queue of 16 drains at one update every two cycles, so updates are lost and `ONU_MISS` falls short (`test_miss_storm_counters`, a listed failing test). The specification's statement that the queue is far above the record rate holds for records, not for misses |
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround`, a listed failing test). Converged codewords and forced stops are decided at the boundary and cost 24 (`dc_turnaround_decided`, a listed failing test) |
 | The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords: no overflow with four consecutive codewords 74 cycles apart, nor at 65 cycles, the closest the line brings the shortest codewords at that size, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
 | The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate. A rewrite of the slice's selects, rotator and adders took 6.5 % off at 256 and 17 % at 64 |
@@ -178,5 +180,5 @@ after their last RTL changes, `nh_sc` is older than its forced-stop rule, and
 | Not checked by a test | Saturation of `ONU_FAILED` and `ONU_MISS`, which count by one and would need 2^32 updates (`ONU_CORR` saturates in `make test-rg`, and the global counters are proved in `make formal`) |
 | Checker weaknesses | In `make checker-faults` a scheduler fault that issues admissions in back-to-back cycles is not caught: the second command is dropped at the head check, so nothing is seen at the ports, and it is not proved equivalent. Several scheduler properties take the design's own terms (`high_water`, `bnd_grant`, `soft_ok_q`, `drr_win`) as inputs, so a fault in how those are computed passes the checker and only the scheduler testbench's rule checker sees it. The decoder unit test `test_abort_train_unload_queue` does not reach its crowded queue at `ZMAX=16` and runs at 64 only |
 | Formal proofs are shallow in reorder | `ro_flow` is bounded to 18 cycles and sees about two codewords per burst; run time grows steeply beyond. `gs_uses` reaches about one accepted grant. Some assumptions of the proof environments are not in the specification: a descriptor is loaded at least 2 cycles after admission, at most 2 pages per codeword at the reduced size, a fixed codeword count per tag. Not proved at all: the cut and assembly in ingest, the correlator, the decoder, the scheduler, the code table and the per-ONU counters |
-| Coverage gaps | Uncovered: the short-divisor arm of acceptance (`nh_gs_accept.v`, only for a grant of under 64 bits, which is always rejected), the overrun guards of ingest assembly, a non-last codeword shorter than one word in the cut and slot memory (refused by acceptance, so likely unreachable, not proved), a per-ONU miss meeting a counted record with the statistics queue full, an aborted burst whose last record leaves in the wait before its aborted records, a boundary of a slot still loading in the scheduler, a lock with no payload words in the correlator. Toggle and expression coverage are not collected, code that elaborates only at other `ZMAX` values is not measured, and the case of high water while noisy codewords hold all four decoder slots has no cover point |
+| Coverage limits | The report excludes, each with its reason in `dv/coverage_check/exclusions.csv`, four state-register defaults, the ingest overrun guards (bounded by the design description's enumeration of five write-queue entries, which was not run again), the paths of a non-last codeword shorter than one word (acceptance refuses it), and the scheduler's boundary of a slot still counted as loading (the fastest legal code reaches its first boundary 24 cycles after the load command, against the 20-cycle load timer). Toggle and expression coverage are not collected, code that elaborates only at other `ZMAX` values is not measured, and the case of high water while noisy codewords hold all four decoder slots has no cover point |
 | Layout | `make pnr` is not built |
