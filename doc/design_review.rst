@@ -7,7 +7,8 @@ A second reading of the plan against the requirements added four cases (R1 to
 R4), and a review of the decoder's shorter slot turnaround, a scheduler
 test and the decoder unit tests added D1 to D4. Moving the scheduler's grants
 one boundary ahead, so that it can announce a codeword's last iteration, added
-S1 to S4, and a test of a code slot open against a grant added C1. The table keeps each failing case, its severity, the fix that is now in
+S1 to S4, and a test of a code slot open against a grant added C1. Tests written to
+close coverage gaps added C2. The table keeps each failing case, its severity, the fix that is now in
 the design, and the test or run that covers it. The status column says whether
 that test or run exists and passes in this tree, as run with the make target
 named in the README.
@@ -256,3 +257,16 @@ named in the README.
      - ``test_open_at_acceptance``, with the open landing from 0 to 4 cycles
        after the acceptance
      - passes
+   * - C2
+     - A burst's last record leaves while the line still carries its padding,
+       and its entry is freed. A grant accepted next takes the freed tag, then
+       the next window opens inside the old burst's padding, and the collision
+       names the tag, which now belongs to the new burst. The new burst is
+       aborted and reorder releases an entry that is not allocated.
+     - High
+     - The free search skips the entry of the line's current burst and of
+       every burst it carried in the last 16 cycles. The collision itself is
+       still not counted (listed in the README).
+     - ``test_tag_reuse_after_delivery``, which fails on the design before the
+       fix; ``test_abort_after_delivery`` for the count
+     - passes; the count test fails (listed)
