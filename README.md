@@ -126,39 +126,41 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
 (ideal clocks, no buffering, no wire load, 972 ps assumed on each unit's
-ports), each distinct module once, measured by `make syn-model-<module>-256`.
-The decoder's total is 12.3 million cells against the plan's 4.5 million,
-almost all of it the 64 column slices. Ingest maps its assembly engine once
-and is timed over the engine's model, as the decoder is over its parts.
+ports), each distinct module once, with both corners, as `make synth` runs it.
+Ingest maps its assembly engine once and is timed over the engine's model, as
+the decoder is over its parts and the top over the units' models. The whole
+design is 13.2 million cells, of which the decoder is 11.7 million against the
+plan's 4.5 million, almost all of it the 64 column slices.
 
-| Module | Instances | Cells | Cells in all | Flops | Macros | Worst setup slack at WC (ps) |
-| --- | --- | --- | --- | --- | --- | --- |
-| `nh_dc_col` | 64 | 149,300 | 9,555,200 | 14,413 | 0 | +410 |
-| `nh_dc_cng` | 32 | 71,325 | 2,282,400 | 1,128 | 0 | +468 |
-| `nh_dc_msg` | 1 | 78,821 | 78,821 | 20,518 | 164 | +29 |
-| `nh_dc_load` | 1 | 213,240 | 213,240 | 4,241 | 0 | +1,095 |
-| `nh_dc_unload` | 1 | 131,467 | 131,467 | 3,096 | 0 | +1,242 |
-| `nh_dc_ctl` | 1 | 16,244 | 16,244 | 4,312 | 0 | +291 |
-| `nh_dc` (its own logic over the parts' models) | 1 | 11 | 11 | 0 | 0 | +181 |
-| `nh_ig_asm` | 4 | 270,932 | 1,083,728 | 23,346 | 0 | +12 |
-| `nh_ig` (its own logic over the engine's model) | 1 | 178,863 | 178,863 | 7,561 | 128 | +287 |
-| `nh_co` | 1 | 100,681 | 100,681 | 7,094 | 0 | +1,209 |
-| `nh_gs` | 1 | 64,423 | 64,423 | 10,720 | 1 | +480 |
-| `nh_ro` | 1 | 79,262 | 79,262 | 14,050 | 4 | +502 |
-| `nh_rg` | 1 | 27,740 | 27,740 | 4,800 | 1 | +1,165 |
-| `nh_ct` | 1 | 7,679 | 7,679 | 1,201 | 13 | +1,435 |
-| `nh_sc` | 1 | 3,710 | 3,710 | 211 | 0 | +287 |
+| Module | Instances | Cells | Cells in all | Flops | Macros | Setup slack WC (ps) | Hold slack BC (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `nh_top` (paths between units) | 1 | 1,867 | 1,867 | 580 | 0 | +1,109 (`nh_dc` to `nh_sc`) | -52.3 |
+| `nh_dc_col` | 64 | 139,638 | 8,936,832 | 14,413 | 0 | +432 | -19.2 |
+| `nh_dc_cng` | 32 | 71,646 | 2,292,672 | 1,128 | 0 | +468 | -13.3 |
+| `nh_dc_msg` | 1 | 78,821 | 78,821 | 20,518 | 164 | +29 | -42.8 |
+| `nh_dc_load` | 1 | 196,025 | 196,025 | 4,241 | 0 | +1,117 | -17.6 |
+| `nh_dc_unload` | 1 | 130,911 | 130,911 | 3,190 | 0 | +978 | -16.5 |
+| `nh_dc_ctl` | 1 | 17,244 | 17,244 | 4,412 | 0 | +130 | -19.2 |
+| `nh_dc` (its own logic over the parts' models) | 1 | 11 | 11 | 0 | 0 | +296 | -17.9 |
+| `nh_ig_asm` | 4 | 270,932 | 1,083,728 | 23,346 | 0 | +12 | -17.9 |
+| `nh_ig` (its own logic over the engine's model) | 1 | 178,863 | 178,863 | 7,561 | 128 | +287 | -20.0 |
+| `nh_co` | 1 | 100,681 | 100,681 | 7,094 | 0 | +1,209 | -20.0 |
+| `nh_gs` | 1 | 64,423 | 64,423 | 10,720 | 1 | +480 | -52.0 |
+| `nh_ro` | 1 | 79,262 | 79,262 | 14,050 | 4 | +502 | -60.0 |
+| `nh_rg` | 1 | 27,740 | 27,740 | 4,800 | 1 | +1,165 | -31.8 |
+| `nh_ct` | 1 | 7,679 | 7,679 | 1,201 | 13 | +1,435 | -60.0 |
+| `nh_sc` | 1 | 4,029 | 4,029 | 221 | 0 | +124 | -20.0 |
 
-The decoder's paths between column slices, check-node groups and message
-memory have at least +181 ps, the worst from the slot select of `nh_dc_ctl`
-(fanout 65) into the column slices. The message memory maps to 164
-single-port macros, 41 per decoder slot, and every bank's enable, write
-enable and address come straight from flops. The column slice and check-node
-netlists were carried over from an earlier run after checking that the
-front end reads the current RTL to the same design, and were timed again.
-`nh_co`, `nh_gs`, `nh_ro`, `nh_rg`, `nh_ct` and `nh_sc` were not run again
-after their last RTL changes, `nh_sc` is older than its forced-stop rule, and
-`nh_top` has not been synthesized.
+Every module and every path between units meets setup at both corners. The
+worst paths between units after `nh_dc` to `nh_sc` are `nh_rg` to `nh_sc`
+(+1,121 ps), `nh_gs` to `nh_ct` (+1,126) and `nh_dc` to `nh_ig` (+1,128).
+`nh_dc_msg`'s worst path ends at `bank_read`, which only the checker uses.
+Hold is negative before placement wherever a port or flop drives a flop or
+macro directly, by 13 to 60 ps, against 40 ps of minimum input delay, 50 ps of
+clock uncertainty and the macros' 50 ps hold time, and is left to the layout
+flow's repair. `nh_dc` and `nh_top` were timed over the models of the column
+slice and scheduler as they were before this version's changes to both, and
+the burst table's held-tag mask in `nh_gs` was added after the run.
 
 ## Known issues
 
@@ -170,8 +172,7 @@ after their last RTL changes, `nh_sc` is older than its forced-stop rule, and
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround`, a listed failing test). Converged codewords and forced stops are decided at the boundary and cost 24 (`dc_turnaround_decided`, a listed failing test) |
 | The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords: no overflow with four consecutive codewords 74 cycles apart, nor at 65 cycles, the closest the line brings the shortest codewords at that size, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
 | The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate. A rewrite of the slice's selects, rotator and adders took 6.5 % off at 256 and 17 % at 64 |
-| `make synth` is not complete at `ZMAX=256` | `nh_top` over its unit models has not been synthesized, so paths between units are not timed. Six units were not run again after their last RTL changes (see Results). The BC reports and models of `nh_dc` and `nh_ig` were not written, and their WC reports came from the STA script run by hand through the flow. Both corners in one OpenSTA run stalled on `nh_dc_unload`, so each corner now runs on its own |
-| Untimed new paths | The decoder's new path from the scheduler's stop decision through the unload request selection into the unload start registers (an adder included), and the scheduler's mark decision, have not been synthesized. `nh_dc_msg`'s `bank_read` output, used only by the checker, has 29 ps of margin |
+| Synthesis is before placement and partly dated | Figures are before placement, with negative hold everywhere a port or flop drives a flop or macro directly. `nh_dc` and `nh_top` were timed over the earlier column slice and scheduler, and `nh_gs` was not run again after its held-tag mask. The control unit's `p1_slot` drives the 64 column slices unbuffered (fanout 65, 3.3 ns slew) and needs buffering at placement. `make synth` from a clean tree takes about 2.5 hours one job at a time, most of it the ingest engine's timing models (28 minutes per corner) |
 | Ingest grew by three quarters | Four assembly engines, each with its own rotators, take `nh_ig` from 242,623 to 423,811 cells at `ZMAX=64` (`make synth-units`) and to 1.26 million at `ZMAX=256`. Sharing the rotators per cut segment is not built |
 | Lint at full size takes minutes | `make lint-verilator-256` takes about 6 minutes and 5.4 GB, spent in Verilator's optimization of the whole flattened design. `-fno-dfg` halves it but brings UNOPTFLAT warnings in other units, so it is not used. Models that link the decoder libraries print UNOPTFLAT warnings, because a library's wrapper makes every output depend on every input. Building one side without the library did not finish in 15 minutes at 3.5 GB |
 | The equivalence proofs are not run through eqy or mcy | Each proof is a SymbiYosys run (`abc` signal correspondence and `pdr`) on a Yosys miter of the whole module from reset, because eqy's partitioned proof cannot hold a reset-value fault in the partition of the mutated register. M29's proof is undecided after 400 s at `ZMAX=64` and is proved at 16, a size no build ships. The proofs tie off x bits of out-of-range selects as 0 in both copies, and two rows (M03, M30) rely on a rule about a neighbouring module's output that is proved on that module |
