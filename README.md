@@ -109,7 +109,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Delimiter misses at sign-bit error rate 1e-2 (target 4: at most 10 in 10,000) | 0 in 10,000 bursts (64-bit delimiter, `max_err` 8, 4-word window) | `make delineation SEED=4` |
 | False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000 | `make delineation SEED=4` |
 | Fixed point against floating normalized min-sum at FER 1e-2 (target 3: within 0.25 dB) | 0.117 dB (3.048 against 2.931 dB Eb/N0, rate-0.81 code at `Z = 256`, 20,000 codewords per point, 16 iterations) | `make accuracy` |
-| Tests in the CI list | 45 passed, 0 failed, 2 known failures (listed below) at seed 1: TLM self-check, model self-tests, 40 top-level tests, the correlator, decoder and scheduler unit testbenches and two decoder turnaround measurements | `make test` |
+| Tests in the CI list | 56 passed, 0 failed, 4 known failures (listed below) at seed 1: TLM self-check, model self-tests, 52 top-level tests, the correlator, decoder, scheduler and per-ONU counter unit testbenches and two decoder turnaround measurements | `make test` |
 | Target 1, line rate at minimum guard, a quarter of the bursts short, 3.15 dB, sink always ready (target: no codeword dropped or stopped by the high-water mark at `ZMAX=256`) | 1,140 codewords in 200 bursts (53 short), none dropped, none stopped, 7.32 iterations on average, 2 failed at the cap | `make target1` |
 | Target 2, 4 noisy ONUs of 32 at 2.0 dB, quiet ones at 3.15 dB, line at 0.965 words per cycle (target: quiet codewords bit-exact and within 1,500 cycles at `ZMAX=256`) | 496 of 496 quiet codewords match their isolated decode, at most 903 cycles (mean 642) from the last coded bit to the last beat | `make target2` |
 | Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 20 cycles (24 once in 36), 101.0 cycles per floor codeword, when the last iteration is announced, as the scheduler does for codewords that end at the floor, the cap or a refused grant. 24 cycles (28 once), 102.0, when the stop is decided at the boundary, as for converged codewords and forced stops | `make test TESTS="dc_turnaround dc_turnaround_decided"` |
@@ -166,7 +166,7 @@ the burst table's held-tag mask in `nh_gs` was added after the run.
 
 | Issue | Reason or figure |
 | --- | --- |
-| CI on 2 cores | An earlier tree of this version took 87 minutes under `taskset -c 0,1` with the mutants, on a machine shared with other jobs, inside the 120-minute limit but far over the 30-minute aim. The tree as it stands has not been run on 2 cores |
+| CI on 2 cores | A tree of this version before its last few changes took 87 minutes under `taskset -c 0,1`, on a machine shared with other jobs: `make test` 31 minutes with `make lint` (36) and `make elab` beside it, `make coverage` 18, `make mutants` 37. Its proofs ran beside lint and the tests then, and two of them passed their wall-clock limit, so the proofs now run on their own after the tests. The final tree has not been run on 2 cores. Inside the 120-minute limit, but far over the 30-minute aim |
 | A collision in the padding of a delivered burst is not counted | The burst table entry is freed when the burst's last record leaves, while the line may still carry the burst's padding. A collision that lands there is dropped, so `CNT_COLLISION` misses it (`test_abort_after_delivery`, 5 of 8 counted, a listed failing test). Counting it needs an event to the registers unit that does not abort anything. The entry of the line's current burst, and of every burst it carried in the last 16 cycles, is no longer handed to a new grant, so such a collision cannot reach a later burst (`test_tag_reuse_after_delivery`, which failed before) |
 | Per-ONU miss counts under a miss storm | Misses on consecutive words at full rate push per-ONU counter updates faster than the queue of 16 drains at one update every two cycles, so updates are lost and `ONU_MISS` falls short (`test_miss_storm_counters`, a listed failing test). The specification's statement that the queue is far above the record rate holds for records, not for misses |
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround`, a listed failing test). Converged codewords and forced stops are decided at the boundary and cost 24 (`dc_turnaround_decided`, a listed failing test) |
