@@ -226,12 +226,7 @@ Every load produces exactly one completion.
 Reorder reads the burst table for aborted records with ``ro_gs_rd_tag`` and
 gets ``gs_ro_rd_*`` one cycle later. When the last record of a burst has left
 it pulses ``ro_gs_release_*``, and the sequencer frees the entry, clears the
-tag's aborted bit and returns the code slot use (``gs_ct_release_*``). The
-line can still carry the padding of a burst whose records have all left, and a
-collision found there names the burst some cycles after the next window opens.
-The free search therefore skips the entry of the window's burst and of every
-burst the window carried in the last 16 cycles, so such an event never names a
-burst accepted later. For an
+tag's aborted bit and returns the code slot use (``gs_ct_release_*``). For an
 aborted burst, reorder emits the aborted records once no ingest slot
 (``ig_slot_busy``, ``ig_slot_tags``) and no descriptor of the tag waits for the
 decoder. Each record that leaves is copied to ``ro_rg_rec`` for the statistics.

@@ -264,9 +264,9 @@ named in the README.
        names the tag, which now belongs to the new burst. The new burst is
        aborted and reorder releases an entry that is not allocated.
      - High
-     - The free search skips the entry of the line's current burst and of
-       every burst it carried in the last 16 cycles. The collision itself is
-       still not counted (listed in the README).
-     - ``test_tag_reuse_after_delivery``, which fails on the design before the
-       fix; ``test_abort_after_delivery`` for the count
-     - passes; the count test fails (listed)
+     - Not built. The entry must stay out of the free search while the line
+       can still name it, without letting an offered entry leave the offered
+       set during an acceptance.
+     - ``test_tag_reuse_after_delivery``; ``test_abort_after_delivery`` for
+       the count
+     - both fail (listed)

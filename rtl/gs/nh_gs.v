@@ -208,37 +208,6 @@ module nh_gs #(
       .commit_short_last    (commit_short_last)
   );
 
-  // tags the correlator can still name
-  // A miss or collision names the burst of the window before the one that
-  // opens, some cycles after the open, and can come long after that burst's
-  // last record has freed its entry. The current window's tag and every tag
-  // it had in the last HOLD_CYCLES cycles are kept out of the free search, so
-  // a freed entry is not handed to a new grant while such an event can still
-  // name it.
-  localparam HOLD_CYCLES = 16;
-
-  reg [TAG_W-1:0] held_tag_q[0:HOLD_CYCLES-1];
-  reg [BT_DEPTH-1:0] table_held;
-  reg [BT_DEPTH-1:0] table_held_q;
-  integer h;
-
-  always @(posedge clk) begin
-    held_tag_q[0] <= gs_co_tag;
-    for (h = 1; h < HOLD_CYCLES; h = h + 1) held_tag_q[h] <= held_tag_q[h-1];
-  end
-
-  always @* begin
-    table_held = {{(BT_DEPTH - 1) {1'b0}}, 1'b1} << gs_co_tag;
-    for (h = 0; h < HOLD_CYCLES; h = h + 1) begin
-      table_held = table_held | ({{(BT_DEPTH - 1) {1'b0}}, 1'b1} << held_tag_q[h]);
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) table_held_q <= {BT_DEPTH{1'b0}};
-    else table_held_q <= table_held;
-  end
-
   // burst table
   wire [BT_DEPTH-1:0] table_alloc;
   wire [TAG_W-1:0] table_free_tag;
@@ -282,7 +251,6 @@ module nh_gs #(
       .commit_short         (commit_short),
       .commit_short_last    (commit_short_last),
       .table_alloc          (table_alloc),
-      .table_held           (table_held_q),
       .table_full           (table_full),
       .table_entries        (gs_rg_entries),
       .table_free_valid     (table_free_valid),

@@ -26,7 +26,6 @@ module nh_gs_table #(
     commit_short,
     commit_short_last,
     table_alloc,
-    table_held,
     table_full,
     table_entries,
     table_free_valid,
@@ -105,7 +104,6 @@ module nh_gs_table #(
   input wire [PRF_CUT_W-1:0] commit_punct;
   input wire [PRF_CUT_W-1:0] commit_short;
   input wire [CW_W-1:0] commit_short_last;
-  input wire [BT_DEPTH-1:0] table_held;
   output reg [BT_DEPTH-1:0] table_alloc;
   output wire table_full;
   output reg [BTCNT_W-1:0] table_entries;
@@ -275,8 +273,6 @@ module nh_gs_table #(
   assign table_full = (table_entries == BT_DEPTH);
 
   // free tag search, first free entry of each group of eight, then first group
-  // A held entry is free but may still be named by a correlator event, so it
-  // is not offered.
   // The result is two cycles old, which is safe because only a commit takes an
   // entry and commits are far more than two cycles apart.
   reg [GROUPS-1:0] group_free_q;
@@ -291,7 +287,7 @@ module nh_gs_table #(
       group_free[g] = 1'b0;
       group_first[g*GROUP_W+:GROUP_W] = {GROUP_W{1'b0}};
       for (b = (1 << GROUP_W) - 1; b >= 0; b = b - 1) begin
-        if (!table_alloc[g*(1<<GROUP_W)+b] && !table_held[g*(1<<GROUP_W)+b]) begin
+        if (!table_alloc[g*(1<<GROUP_W)+b]) begin
           group_free[g] = 1'b1;
           group_first[g*GROUP_W+:GROUP_W] = b[GROUP_W-1:0];
         end

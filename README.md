@@ -167,7 +167,7 @@ the burst table's held-tag mask in `nh_gs` was added after the run.
 | Issue | Reason or figure |
 | --- | --- |
 | CI on 2 cores | A tree of this version before its last few changes took 87 minutes under `taskset -c 0,1`, on a machine shared with other jobs: `make test` 31 minutes with `make lint` (36) and `make elab` beside it, `make coverage` 18, `make mutants` 37. Its proofs ran beside lint and the tests then, and two of them passed their wall-clock limit, so the proofs now run on their own after the tests. The final tree has not been run on 2 cores. Inside the 120-minute limit, but far over the 30-minute aim |
-| A collision in the padding of a delivered burst is not counted | The burst table entry is freed when the burst's last record leaves, while the line may still carry the burst's padding. A collision that lands there is dropped, so `CNT_COLLISION` misses it (`test_abort_after_delivery`, 5 of 8 counted, a listed failing test). Counting it needs an event to the registers unit that does not abort anything. The entry of the line's current burst, and of every burst it carried in the last 16 cycles, is no longer handed to a new grant, so such a collision cannot reach a later burst (`test_tag_reuse_after_delivery`, which failed before) |
+| A collision in the padding of a delivered burst | The burst table entry is freed when the burst's last record leaves, while the line may still carry the burst's padding. A collision that lands there is dropped, so `CNT_COLLISION` misses it (`test_abort_after_delivery`, 5 of 8 counted, a listed failing test). Worse, if a later grant has taken the freed tag meanwhile, the collision lands on the new burst and reorder releases an entry that is not allocated (`test_tag_reuse_after_delivery`, a listed failing test), so one burst's abort reaches another. A fix that keeps the entries of the line's recent bursts out of the free search passed that test, but it broke the burst table's proofs (a held entry can leave the offered set during an acceptance, which the proof's free mask allowed), so it is not in this tree |
 | Per-ONU miss counts under a miss storm | Misses on consecutive words at full rate push per-ONU counter updates faster than the queue of 16 drains at one update every two cycles, so updates are lost and `ONU_MISS` falls short (`test_miss_storm_counters`, a listed failing test). The specification's statement that the queue is far above the record rate holds for records, not for misses |
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround`, a listed failing test). Converged codewords and forced stops are decided at the boundary and cost 24 (`dc_turnaround_decided`, a listed failing test) |
 | The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords: no overflow with four consecutive codewords 74 cycles apart, nor at 65 cycles, the closest the line brings the shortest codewords at that size, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
