@@ -109,7 +109,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Delimiter misses at sign-bit error rate 1e-2 (target 4: at most 10 in 10,000) | 0 in 10,000 bursts (64-bit delimiter, `max_err` 8, 4-word window) | `make delineation SEED=4` |
 | False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000 | `make delineation SEED=4` |
 | Fixed point against floating normalized min-sum at FER 1e-2 (target 3: within 0.25 dB) | 0.117 dB (3.048 against 2.931 dB Eb/N0, rate-0.81 code at `Z = 256`, 20,000 codewords per point, 16 iterations) | `make accuracy` |
-| Tests in the CI list | 56 passed, 0 failed, 4 known failures (listed below) at seed 1: TLM self-check, model self-tests, 52 top-level tests, the correlator, decoder, scheduler and per-ONU counter unit testbenches and two decoder turnaround measurements | `make test` |
+| Tests in the CI list | 55 passed, 0 failed, 5 known failures (listed below) at seed 1: TLM self-check, model self-tests, 52 top-level tests, the correlator, decoder, scheduler and per-ONU counter unit testbenches and two decoder turnaround measurements | `make test` |
 | Target 1, line rate at minimum guard, a quarter of the bursts short, 3.15 dB, sink always ready (target: no codeword dropped or stopped by the high-water mark at `ZMAX=256`) | 1,140 codewords in 200 bursts (53 short), none dropped, none stopped, 7.32 iterations on average, 2 failed at the cap | `make target1` |
 | Target 2, 4 noisy ONUs of 32 at 2.0 dB, quiet ones at 3.15 dB, line at 0.965 words per cycle (target: quiet codewords bit-exact and within 1,500 cycles at `ZMAX=256`) | 496 of 496 quiet codewords match their isolated decode, at most 903 cycles (mean 642) from the last coded bit to the last beat | `make target2` |
 | Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 20 cycles (24 once in 36), 101.0 cycles per floor codeword, when the last iteration is announced, as the scheduler does for codewords that end at the floor, the cap or a refused grant. 24 cycles (28 once), 102.0, when the stop is decided at the boundary, as for converged codewords and forced stops | `make test TESTS="dc_turnaround dc_turnaround_decided"` |
