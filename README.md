@@ -116,13 +116,13 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Forced stops, 987-bit codewords at `Z = 16` (specification: no overflow while four consecutive codewords start at least 72 cycles apart) | no overflow at one codeword every 30 cycles (34 codewords stopped below the floor), and none at 75 cycles for four. Above the limit, at 7.4 cycles per codeword, 6 bursts aborted on overflow and counted | `make test TESTS="test_high_water_no_overflow test_overflow_above_capacity"` |
 | Forced stops at full size, `Z = 256` codewords of the 12-row code at the full line rate | no overflow: 2-codeword bursts at 30 cycles per codeword (closest four 88 cycles apart), 3,400-bit codewords that do not converge with four consecutive ones 74 cycles apart, and the shortest codewords 65 cycles apart | `make forced-stops-256` |
 | Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.69 iterations on average, 3 codewords stopped below the floor, no overflow | `make test TESTS=test_short_burst_stress` |
-| RTL coverage over the CI list (target: 90 % of lines and branches) | 99.3 % of lines (2,427 of 2,445), 98.5 % of branches (861 of 874), all 10 cover points of the test plan with every bin, 3 of 3 checker cover properties; 4 state-register defaults excluded | `make coverage` |
+| RTL coverage over the CI list (target: 90 % of lines and branches) | 100 % of lines (2,429) and branches (846) that remain after the exclusions: checker files, macro models and library wrappers, and 12 lines each with its reason (four state defaults, the ingest overrun guards, paths of a codeword under one word, the scheduler's boundary while loading). All 10 cover points of the test plan with every bin, and the checkers' cover properties | `make coverage` |
 | Formal proofs | 9 of 9 pass: ingest slots, burst table and counters unbounded; reorder order and owners bounded to 18 cycles, its progress bound to 30, code slot uses to 40; 3 cover runs reached. 7 of 7 planted faults caught | `make formal`, `make formal-faults` |
 | Decoder and scheduler checkers against planted faults | 18 of 19 faults stopped by an assertion of the bound checkers (4 of them by another assertion than the one aimed at), 1 missed, 438 s with 3 jobs | `make checker-faults` |
-| Mutants (30 rows, deliberate test bugs) | 23 killed, 7 proved equivalent, 0 waived, 0 not counted, 724 s on a clean clone with 8 cores | `make mutants` |
+| Mutants (30 rows, deliberate test bugs) | 23 killed, 7 proved equivalent, 0 waived, 0 not counted, 702 s on a clean clone with 8 cores | `make mutants` |
 | Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 117 s | `make equiv` |
-| Build of the `nh_top` simulation model at `ZMAX=64` (figure: under 5 minutes on 8 cores) | 106 s on a clean clone with 8 cores (verilate 50, C++ 41) and the two decoder libraries beside it (18 and 36 s), 46 MB of C++ | `make test` in `bash .ci/run` |
-| `bash .ci/run` on a clean clone with an empty HOME | 20 minutes on a clean machine with 8 cores: `make test` 300 s with `make lint` (471 s) and `make elab` (198 s) beside it, then `make mutants` 724 s. Verilator lint at `ZMAX=256` failed on a replication-limit warning in the message memory, which is now waived with its reason and passed on its own | |
+| Build of the `nh_top` simulation model at `ZMAX=64` (figure: under 5 minutes on 8 cores) | 127 s on a clean clone with 8 cores (verilate 51, C++ 50) after the two decoder libraries (28 and 49 s). At `ZMAX=256` about 5 minutes and 1.2 GB | `make test` in `bash .ci/run`, `make target1` |
+| `bash .ci/run` on a clean clone with an empty HOME | 32 minutes with 8 cores, exit 0: `make test` 354 s with `make lint` (754 s) and `make elab` (257 s) beside it, then `make formal` 154 s, `make coverage` 307 s and `make mutants` 702 s | |
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
 (ideal clocks, no buffering, no wire load, 972 ps assumed on each unit's
@@ -166,7 +166,7 @@ the burst table's held-tag mask in `nh_gs` was added after the run.
 
 | Issue | Reason or figure |
 | --- | --- |
-| CI on 2 cores | A tree of this version before its last few changes took 87 minutes under `taskset -c 0,1`, on a machine shared with other jobs: `make test` 31 minutes with `make lint` (36) and `make elab` beside it, `make coverage` 18, `make mutants` 37. Its proofs ran beside lint and the tests then, and two of them passed their wall-clock limit, so the proofs now run on their own after the tests. The final tree has not been run on 2 cores. Inside the 120-minute limit, but far over the 30-minute aim |
+| CI on 2 cores | A tree of this version before its last few changes took 87 minutes under `taskset -c 0,1`, on a machine shared with other jobs: `make test` 31 minutes with `make lint` (36) and `make elab` beside it, `make coverage` 18, `make mutants` 37. Its proofs ran beside lint and the tests then, and two of them passed their wall-clock limit, so the proofs now run on their own after the tests. The final tree has not been run on 2 cores. Inside the 120-minute limit, but far over the 30-minute aim, and with 8 cores the run is 32 minutes |
 | A collision in the padding of a delivered burst | The burst table entry is freed when the burst's last record leaves, while the line may still carry the burst's padding. A collision that lands there is dropped, so `CNT_COLLISION` misses it (`test_abort_after_delivery`, 5 of 8 counted, a listed failing test). Worse, if a later grant has taken the freed tag meanwhile, the collision lands on the new burst and reorder releases an entry that is not allocated (`test_tag_reuse_after_delivery`, a listed failing test), so one burst's abort reaches another. A fix that keeps the entries of the line's recent bursts out of the free search passed that test, but it broke the burst table's proofs (a held entry can leave the offered set during an acceptance, which the proof's free mask allowed), so it is not in this tree |
 | Per-ONU miss counts under a miss storm | Misses on consecutive words at full rate push per-ONU counter updates faster than the queue of 16 drains at one update every two cycles, so updates are lost and `ONU_MISS` falls short (`test_miss_storm_counters`, a listed failing test). The specification's statement that the queue is far above the record rate holds for records, not for misses |
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround`, a listed failing test). Converged codewords and forced stops are decided at the boundary and cost 24 (`dc_turnaround_decided`, a listed failing test) |
