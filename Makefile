@@ -280,6 +280,28 @@ synth-units:
 	$(PYTHON) syn/nh_report.py $(call SYN_REPORTS,$(SYN_DC_PARTS) $(SYN_UNITS) \
 	  nh_ig $(SYN_IG_PARTS),$(SYN_UNIT_ZMAX)) && exit $$status
 
+# layout
+# make pnr takes every distinct module through the whole flow at ZMAX=64, one
+# at a time and hardest first, then prints one line per module from the
+# flow's reports. The check-node group is past what one run routes here, so
+# its check node goes through on its own. PNR_MODULES overrides the list.
+PNR_ZMAX := 64
+PNR_MODULES ?= nh_dc_col nh_dc_cnode nh_dc_msg nh_dc_unload nh_dc_load nh_dc_ctl nh_gs nh_ro nh_rg \
+  nh_ct nh_sc nh_co_corr
+PNR_WORK := $(abspath $(BUILD)/pnr)
+PNR_CORES ?= $(JOBS)
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(1) ZMAX=$(PNR_ZMAX) NH_LAYOUT=1 NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr
+
+pnr-%: syn-flow-home
+	$(call PNR_FLOW,$*) finish
+
+pnr:
+	$(MAKE) -k $(addprefix pnr-,$(PNR_MODULES)); status=$$?; \
+	$(PYTHON) syn/nh_pnr_report.py --work $(PNR_WORK) --zmax $(PNR_ZMAX) $(PNR_MODULES) && exit $$status
+
 # Python environment
 venv: $(VENV_STAMP)
 

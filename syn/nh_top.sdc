@@ -15,9 +15,10 @@ set_output_delay -clock clk -min $io_min [all_outputs]
 
 # rst_n asserts asynchronously, and at nh_top it reaches only the two-flop
 # synchronizer. In a unit or decoder run it stands for the synchronizer's
-# output, a net that stays unbuffered until placement, so it is not timed
-# before then. The black-box models therefore carry no arcs on rst_n.
+# output, a net that stays unbuffered until placement, so synthesis does not
+# time it and the black-box models carry no arcs on it. Layout (NH_LAYOUT)
+# buffers the net and times its recovery and removal like any other input.
 set reset_port [get_ports -quiet rst_n]
-if {[llength $reset_port] > 0} {
+if {[llength $reset_port] > 0 && ![info exists ::env(NH_LAYOUT)]} {
   set_false_path -from $reset_port
 }
