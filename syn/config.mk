@@ -115,5 +115,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(NH_MACRO_LIBS) $(call nh_models,WC)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(NH_MACRO_LIBS) $(call nh_models,BC)
 
 # floorplan
-export CORE_UTILIZATION ?= 40
+# A check node has about 2,100 ports for 9,000 cells, so its core is sized
+# for the pins rather than the cells.
+ifeq ($(DESIGN_NAME),nh_dc_cnode)
+  export CORE_UTILIZATION ?= 25
+else
+  export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.60
