@@ -17,8 +17,17 @@ module nh_gs_fv #(
     co_gs_evt_valid,
     co_gs_evt_kind,
     co_gs_evt_tag,
+    co_ig_valid,
+    co_ig_last,
+    co_ig_tag,
     ig_gs_overflow_valid,
     ig_gs_overflow_tag,
+    ig_sc_head_valid,
+    ig_sc_head_tag,
+    sc_dc_load_valid,
+    sc_dc_load_tag,
+    sc_ro_alloc_valid,
+    sc_ro_alloc_tag,
     ro_gs_rd_tag,
     ro_gs_release_valid,
     ro_gs_release_tag
@@ -41,8 +50,17 @@ module nh_gs_fv #(
   input wire co_gs_evt_valid;
   input wire [1:0] co_gs_evt_kind;
   input wire [TAG_W-1:0] co_gs_evt_tag;
+  input wire co_ig_valid;
+  input wire co_ig_last;
+  input wire [TAG_W-1:0] co_ig_tag;
   input wire ig_gs_overflow_valid;
   input wire [TAG_W-1:0] ig_gs_overflow_tag;
+  input wire ig_sc_head_valid;
+  input wire [TAG_W-1:0] ig_sc_head_tag;
+  input wire sc_dc_load_valid;
+  input wire [TAG_W-1:0] sc_dc_load_tag;
+  input wire sc_ro_alloc_valid;
+  input wire [TAG_W-1:0] sc_ro_alloc_tag;
   input wire [TAG_W-1:0] ro_gs_rd_tag;
   input wire ro_gs_release_valid;
   input wire [TAG_W-1:0] ro_gs_release_tag;
@@ -62,6 +80,7 @@ module nh_gs_fv #(
   wire [WNUM_W-1:0] gs_co_words;
   wire [CTX_W-1:0] gs_co_ctx;
   wire gs_abort_valid;
+  wire gs_rg_abort_valid;
   wire [TAG_W-1:0] gs_abort_tag;
   wire [CAUSE_W-1:0] gs_abort_cause;
   wire [ONU_W-1:0] gs_abort_onu;
@@ -110,9 +129,13 @@ module nh_gs_fv #(
       .co_gs_evt_valid     (co_gs_evt_valid),
       .co_gs_evt_kind      (co_gs_evt_kind),
       .co_gs_evt_tag       (co_gs_evt_tag),
+      .co_ig_valid         (co_ig_valid),
+      .co_ig_last          (co_ig_last),
+      .co_ig_tag           (co_ig_tag),
       .ig_gs_overflow_valid(ig_gs_overflow_valid),
       .ig_gs_overflow_tag  (ig_gs_overflow_tag),
       .gs_abort_valid      (gs_abort_valid),
+      .gs_rg_abort_valid   (gs_rg_abort_valid),
       .gs_abort_tag        (gs_abort_tag),
       .gs_abort_cause      (gs_abort_cause),
       .gs_abort_onu        (gs_abort_onu),
@@ -144,9 +167,98 @@ module nh_gs_fv #(
       else assume (rst_n);
   end
 
-  // reorder releases only a burst of the table, after its last record
+  // neighbours' view of the bursts
+  // The neighbours know a burst only from what the sequencer shows them. A
+  // burst is queued from its commit until the head opens it or finds it late.
+  // The correlator holds it from the open until it sends the last payload word,
+  // reports a miss or collision for it, or sees it aborted. Reorder holds it
+  // from the commit until it releases it, and ingest and the scheduler name it
+  // only in between and after the open.
+  reg [BT_DEPTH-1:0] env_queued_q;
+  reg [BT_DEPTH-1:0] env_line_q;
+  reg [BT_DEPTH-1:0] env_records_q;
+  reg [BT_DEPTH-1:0] env_opened_q;
+
+  wire [BT_DEPTH-1:0] one = {{(BT_DEPTH - 1) {1'b0}}, 1'b1};
+  wire [BT_DEPTH-1:0] commit_hot = u_gs.commit_valid ? (one << u_gs.table_free_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] open_hot = (gs_co_valid && gs_co_open) ? (one << gs_co_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] late_hot = u_gs.late_valid ? (one << u_gs.head_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] event_hot = co_gs_evt_valid ? (one << co_gs_evt_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] last_hot = (co_ig_valid && co_ig_last) ? (one << co_ig_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] release_hot = ro_gs_release_valid ? (one << ro_gs_release_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] env_decoding = env_records_q & env_opened_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      env_queued_q  <= {BT_DEPTH{1'b0}};
+      env_line_q    <= {BT_DEPTH{1'b0}};
+      env_records_q <= {BT_DEPTH{1'b0}};
+      env_opened_q  <= {BT_DEPTH{1'b0}};
+    end else begin
+      env_queued_q  <= (env_queued_q & ~open_hot & ~late_hot) | commit_hot;
+      env_line_q    <= (env_line_q & ~event_hot & ~last_hot & ~gs_tag_aborted) | open_hot;
+      env_records_q <= (env_records_q & ~release_hot) | commit_hot;
+      env_opened_q  <= (env_opened_q & ~commit_hot) | open_hot;
+    end
+  end
+
+  // The head and its queue are cut, so their promises are stated here: each
+  // committed burst leaves the queue once, opened or late.
   always @* begin
-    if (ro_gs_release_valid) assume (u_gs.table_alloc[ro_gs_release_tag]);
+    if (rst_n) begin
+      if (gs_co_valid && gs_co_open) assume (env_queued_q[gs_co_tag]);
+      if (u_gs.late_valid) assume (env_queued_q[u_gs.head_tag]);
+      if (gs_co_valid && gs_co_open && u_gs.late_valid) assume (gs_co_tag != u_gs.head_tag);
+    end
+  end
+
+  // the neighbours name only the bursts they hold
+  always @* begin
+    if (rst_n) begin
+      if (co_gs_evt_valid) assume (env_line_q[co_gs_evt_tag]);
+      if (co_ig_valid) assume (env_line_q[co_ig_tag]);
+      if (ig_gs_overflow_valid) assume (env_decoding[ig_gs_overflow_tag]);
+      if (ig_sc_head_valid) assume (env_decoding[ig_sc_head_tag]);
+      if (sc_dc_load_valid) assume (env_decoding[sc_dc_load_tag]);
+      if (sc_ro_alloc_valid) assume (env_decoding[sc_ro_alloc_tag]);
+      if (ro_gs_release_valid) assume (env_records_q[ro_gs_release_tag]);
+    end
+  end
+
+  // no neighbour event names a free entry
+  nh_gs_name_sva #(
+      .ZMAX(ZMAX)
+  ) u_name_sva (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .table_alloc         (u_gs.table_alloc),
+      .table_held          (u_gs.table_records | u_gs.u_table.line_q),
+      .co_gs_evt_valid     (co_gs_evt_valid),
+      .co_gs_evt_tag       (co_gs_evt_tag),
+      .co_ig_valid         (co_ig_valid),
+      .co_ig_tag           (co_ig_tag),
+      .ig_gs_overflow_valid(ig_gs_overflow_valid),
+      .ig_gs_overflow_tag  (ig_gs_overflow_tag),
+      .ig_sc_head_valid    (ig_sc_head_valid),
+      .ig_sc_head_tag      (ig_sc_head_tag),
+      .sc_dc_load_valid    (sc_dc_load_valid),
+      .sc_dc_load_tag      (sc_dc_load_tag),
+      .sc_ro_alloc_valid   (sc_ro_alloc_valid),
+      .sc_ro_alloc_tag     (sc_ro_alloc_tag),
+      .ro_gs_release_valid (ro_gs_release_valid),
+      .ro_gs_release_tag   (ro_gs_release_tag)
+  );
+
+  // the table against the neighbours' view, which also closes the induction
+  always @(posedge clk) begin
+    if (rst_n) begin
+      records_match_reorder : assert (u_gs.table_records == env_records_q);
+      line_covers_queue : assert ((env_queued_q & ~u_gs.u_table.line_q) == 0);
+      line_covers_correlator : assert ((env_line_q & ~u_gs.u_table.line_q) == 0);
+      queued_not_opened : assert ((env_queued_q & (env_line_q | env_opened_q)) == 0);
+      correlator_opened : assert ((env_line_q & ~env_opened_q) == 0);
+      queued_not_aborted : assert ((env_queued_q & u_gs.u_abort.taken_q) == 0);
+    end
   end
 
   // reachable cases, so that the assumptions above leave room for traffic
@@ -155,6 +267,7 @@ module nh_gs_fv #(
       cover (u_gs.commit_valid);
       cover (gs_abort_valid);
       cover (gs_ct_release_valid);
+      cover (gs_rg_abort_valid && !gs_abort_valid);
     end
   end
 

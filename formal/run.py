@@ -108,7 +108,7 @@ PROOFS = [
     ),
     Proof(
         name="gs_table",
-        group="burst table: allocation, release, aborts",
+        group="burst table: allocation, release, aborts, names",
         top="nh_gs_fv",
         files=GS_FILES,
         defs=SMALL_BURSTS,
@@ -176,6 +176,12 @@ FAULTS = [
         file="gs/nh_gs_abort.v",
         old="hit[b] = hit[b] && table_alloc[b] && !taken_q[b];",
         new="hit[b] = hit[b] && table_alloc[b];",
+    ),
+    Fault(
+        proof="gs_table",
+        file="gs/nh_gs_table.v",
+        old="wire [BT_DEPTH-1:0] last_hot = (co_ig_valid && co_ig_last) ? (one << co_ig_tag) : {BT_DEPTH{1'b0}};",
+        new="wire [BT_DEPTH-1:0] last_hot = co_ig_valid ? (one << co_ig_tag) : {BT_DEPTH{1'b0}};",
     ),
     Fault(
         proof="gs_uses",

@@ -98,6 +98,7 @@ module nh_top #(
   wire [WNUM_W-1:0] gs_co_words;
   wire [CTX_W-1:0] gs_co_ctx;
   wire gs_abort_valid;
+  wire gs_rg_abort_valid;
   wire [TAG_W-1:0] gs_abort_tag;
   wire [CAUSE_W-1:0] gs_abort_cause;
   wire [ONU_W-1:0] gs_abort_onu;
@@ -238,9 +239,13 @@ module nh_top #(
       .co_gs_evt_valid     (co_gs_evt_valid),
       .co_gs_evt_kind      (co_gs_evt_kind),
       .co_gs_evt_tag       (co_gs_evt_tag),
+      .co_ig_valid         (co_ig_valid),
+      .co_ig_last          (co_ig_last),
+      .co_ig_tag           (co_ig_tag),
       .ig_gs_overflow_valid(ig_gs_overflow_valid),
       .ig_gs_overflow_tag  (ig_gs_overflow_tag),
       .gs_abort_valid      (gs_abort_valid),
+      .gs_rg_abort_valid   (gs_rg_abort_valid),
       .gs_abort_tag        (gs_abort_tag),
       .gs_abort_cause      (gs_abort_cause),
       .gs_abort_onu        (gs_abort_onu),
@@ -521,7 +526,7 @@ module nh_top #(
       .gs_rg_word       (gs_rg_word),
       .gs_rg_entries    (gs_rg_entries),
       .ig_sc_level      (ig_sc_level),
-      .gs_abort_valid   (gs_abort_valid),
+      .gs_abort_valid   (gs_rg_abort_valid),
       .gs_abort_cause   (gs_abort_cause),
       .gs_abort_onu     (gs_abort_onu),
       .ro_rg_rec_valid  (ro_rg_rec_valid),

@@ -1,7 +1,8 @@
 // Grant sequencer. Grants are checked and committed to the burst table, whose
 // entry index is the burst tag, and queued in time order. The head of the queue
 // opens the correlator's search window on its start word, or is aborted as late
-// when that word has passed. Aborts from every unit are broadcast one per cycle.
+// when that word has passed. Aborts from every unit are counted and broadcast
+// one per cycle.
 module nh_gs #(
     parameter ZMAX = 64
 ) (
@@ -34,9 +35,13 @@ module nh_gs #(
     co_gs_evt_valid,
     co_gs_evt_kind,
     co_gs_evt_tag,
+    co_ig_valid,
+    co_ig_last,
+    co_ig_tag,
     ig_gs_overflow_valid,
     ig_gs_overflow_tag,
     gs_abort_valid,
+    gs_rg_abort_valid,
     gs_abort_tag,
     gs_abort_cause,
     gs_abort_onu,
@@ -88,9 +93,13 @@ module nh_gs #(
   input wire co_gs_evt_valid;
   input wire [1:0] co_gs_evt_kind;
   input wire [TAG_W-1:0] co_gs_evt_tag;
+  input wire co_ig_valid;
+  input wire co_ig_last;
+  input wire [TAG_W-1:0] co_ig_tag;
   input wire ig_gs_overflow_valid;
   input wire [TAG_W-1:0] ig_gs_overflow_tag;
   output wire gs_abort_valid;
+  output wire gs_rg_abort_valid;
   output wire [TAG_W-1:0] gs_abort_tag;
   output wire [CAUSE_W-1:0] gs_abort_cause;
   output wire [ONU_W-1:0] gs_abort_onu;
@@ -210,6 +219,10 @@ module nh_gs #(
 
   // burst table
   wire [BT_DEPTH-1:0] table_alloc;
+  wire [BT_DEPTH-1:0] table_records;
+  wire [BT_DEPTH-1:0] table_freed;
+  wire [BT_DEPTH-1:0] abort_hold;
+  wire late_valid;
   wire [TAG_W-1:0] table_free_tag;
   wire [TAG_W-1:0] head_tag;
   wire [WNUM_W-1:0] head_words;
@@ -250,7 +263,18 @@ module nh_gs #(
       .commit_punct         (commit_punct),
       .commit_short         (commit_short),
       .commit_short_last    (commit_short_last),
+      .late_valid           (late_valid),
+      .late_tag             (head_tag),
+      .co_gs_evt_valid      (co_gs_evt_valid),
+      .co_gs_evt_tag        (co_gs_evt_tag),
+      .co_ig_valid          (co_ig_valid),
+      .co_ig_last           (co_ig_last),
+      .co_ig_tag            (co_ig_tag),
+      .gs_tag_aborted       (gs_tag_aborted),
+      .abort_hold           (abort_hold),
       .table_alloc          (table_alloc),
+      .table_records        (table_records),
+      .table_freed          (table_freed),
       .table_full           (table_full),
       .table_entries        (gs_rg_entries),
       .table_free_valid     (table_free_valid),
@@ -287,8 +311,6 @@ module nh_gs #(
   );
 
   // queue head and window
-  wire late_valid;
-
   nh_gs_head #(
       .ZMAX(ZMAX)
   ) u_head (
@@ -347,11 +369,15 @@ module nh_gs #(
       .late_valid          (late_valid),
       .late_tag            (head_tag),
       .table_alloc         (table_alloc),
+      .table_records       (table_records),
+      .table_freed         (table_freed),
+      .abort_hold          (abort_hold),
       .ro_gs_release_valid (ro_gs_release_valid),
       .ro_gs_release_tag   (ro_gs_release_tag),
       .abort_pick_tag      (abort_pick_tag),
       .abort_onu           (abort_onu),
       .gs_abort_valid      (gs_abort_valid),
+      .gs_rg_abort_valid   (gs_rg_abort_valid),
       .gs_abort_tag        (gs_abort_tag),
       .gs_abort_cause      (gs_abort_cause),
       .gs_abort_onu        (gs_abort_onu),

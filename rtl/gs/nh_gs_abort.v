@@ -1,7 +1,9 @@
 // Abort collection and broadcast. Misses and collisions from the correlator,
 // overflows from ingest and late grants from the head mark their tag pending,
 // and only the first abort of a tag counts. One pending tag per cycle is picked,
-// its ONU is looked up, and the abort is broadcast a cycle later.
+// its ONU is looked up, and the abort is counted a cycle later. It is also
+// broadcast unless reorder has released the burst, whose records have then all
+// left.
 module nh_gs_abort #(
     parameter ZMAX = 64
 ) (
@@ -15,11 +17,15 @@ module nh_gs_abort #(
     late_valid,
     late_tag,
     table_alloc,
+    table_records,
+    table_freed,
+    abort_hold,
     ro_gs_release_valid,
     ro_gs_release_tag,
     abort_pick_tag,
     abort_onu,
     gs_abort_valid,
+    gs_rg_abort_valid,
     gs_abort_tag,
     gs_abort_cause,
     gs_abort_onu,
@@ -45,11 +51,15 @@ module nh_gs_abort #(
   input wire late_valid;
   input wire [TAG_W-1:0] late_tag;
   input wire [BT_DEPTH-1:0] table_alloc;
+  input wire [BT_DEPTH-1:0] table_records;
+  input wire [BT_DEPTH-1:0] table_freed;
+  output wire [BT_DEPTH-1:0] abort_hold;
   input wire ro_gs_release_valid;
   input wire [TAG_W-1:0] ro_gs_release_tag;
   output reg [TAG_W-1:0] abort_pick_tag;
   input wire [ONU_W-1:0] abort_onu;
   output reg gs_abort_valid;
+  output reg gs_rg_abort_valid;
   output reg [TAG_W-1:0] gs_abort_tag;
   output reg [CAUSE_W-1:0] gs_abort_cause;
   output reg [ONU_W-1:0] gs_abort_onu;
@@ -120,7 +130,6 @@ module nh_gs_abort #(
   always @* begin
     for (b = 0; b < BT_DEPTH; b = b + 1) begin
       pending_next[b] = (pending_q[b] || hit[b]) && !(pick && (pick_tag == b[TAG_W-1:0]));
-      if (release_hot[b]) pending_next[b] = 1'b0;
     end
   end
 
@@ -129,7 +138,7 @@ module nh_gs_abort #(
       taken_q   <= {BT_DEPTH{1'b0}};
       pending_q <= {BT_DEPTH{1'b0}};
     end else begin
-      taken_q   <= (taken_q | hit) & ~release_hot;
+      taken_q   <= (taken_q | hit) & ~table_freed;
       pending_q <= pending_next;
     end
   end
@@ -144,7 +153,7 @@ module nh_gs_abort #(
   for (i = 0; i < BT_DEPTH; i = i + 1) begin : g_cause
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) cause_q[i*CAUSE_W+:CAUSE_W] <= CAUSE_NONE;
-      else if (release_hot[i]) cause_q[i*CAUSE_W+:CAUSE_W] <= CAUSE_NONE;
+      else if (table_freed[i]) cause_q[i*CAUSE_W+:CAUSE_W] <= CAUSE_NONE;
       else if (hit[i]) cause_q[i*CAUSE_W+:CAUSE_W] <= hit_cause[i*CAUSE_W+:CAUSE_W];
     end
   end
@@ -172,31 +181,41 @@ module nh_gs_abort #(
       .out (pick_cause)
   );
 
-  // A picked tag that has been released since its event is dropped, so a
-  // reused tag never sees the abort of the burst before it.
-  wire pick_allocated;
+  // The table keeps a pending or picked tag allocated, so its ONU and cause
+  // are still those of the burst that the event named.
+  wire [BT_DEPTH-1:0] picked_hot = abort_pick_valid ? ({{(BT_DEPTH - 1) {1'b0}}, 1'b1} << abort_pick_tag) :
+                                                      {BT_DEPTH{1'b0}};
+
+  assign abort_hold = pending_q | picked_hot;
+
+  // A collision can land in the padding of a burst whose records have all
+  // left. It is counted, and is not broadcast, because nothing of the burst is
+  // left to discard and reorder would otherwise emit its records again.
+  wire pick_records;
 
   nh_gs_mux #(
       .WIDTH(1),
       .SEL_W(TAG_W)
-  ) u_pick_alloc_mux (
-      .data(table_alloc),
+  ) u_pick_records_mux (
+      .data(table_records),
       .sel (abort_pick_tag),
-      .out (pick_allocated)
+      .out (pick_records)
   );
 
   wire pick_released = ro_gs_release_valid && (ro_gs_release_tag == abort_pick_tag);
-  wire pick_live = abort_pick_valid && pick_allocated && !pick_released;
+  wire pick_live = abort_pick_valid && pick_records && !pick_released;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gs_abort_valid <= 1'b0;
-      gs_abort_tag   <= {TAG_W{1'b0}};
+      gs_rg_abort_valid <= 1'b0;
+      gs_abort_tag <= {TAG_W{1'b0}};
       gs_abort_cause <= CAUSE_NONE;
-      gs_abort_onu   <= {ONU_W{1'b0}};
+      gs_abort_onu <= {ONU_W{1'b0}};
     end else begin
       gs_abort_valid <= pick_live;
-      if (pick_live) begin
+      gs_rg_abort_valid <= abort_pick_valid;
+      if (abort_pick_valid) begin
         gs_abort_tag   <= abort_pick_tag;
         gs_abort_cause <= pick_cause;
         gs_abort_onu   <= abort_onu;

@@ -1,9 +1,10 @@
 // Burst table of the grant sequencer. The grant snapshot of every tag sits in a
 // single-port RAM that is written at commit and read once, when the grant
 // becomes the queue head. What reorder and the abort broadcast look up at any
-// time (ONU, burst number, count, code slot) is also kept per tag in flops. The
-// table finds the next free tag in two registered steps and returns the code
-// slot use of every released burst to the code table.
+// time (ONU, burst number, count, code slot) is also kept per tag in flops. An
+// entry is free again once reorder has released it, the line is done with the
+// burst and no abort of it waits, and the table finds the next free tag in two
+// registered steps. It returns the code slot use of every released burst.
 module nh_gs_table #(
     parameter ZMAX = 64
 ) (
@@ -25,7 +26,18 @@ module nh_gs_table #(
     commit_punct,
     commit_short,
     commit_short_last,
+    late_valid,
+    late_tag,
+    co_gs_evt_valid,
+    co_gs_evt_tag,
+    co_ig_valid,
+    co_ig_last,
+    co_ig_tag,
+    gs_tag_aborted,
+    abort_hold,
     table_alloc,
+    table_records,
+    table_freed,
     table_full,
     table_entries,
     table_free_valid,
@@ -104,7 +116,18 @@ module nh_gs_table #(
   input wire [PRF_CUT_W-1:0] commit_punct;
   input wire [PRF_CUT_W-1:0] commit_short;
   input wire [CW_W-1:0] commit_short_last;
+  input wire late_valid;
+  input wire [TAG_W-1:0] late_tag;
+  input wire co_gs_evt_valid;
+  input wire [TAG_W-1:0] co_gs_evt_tag;
+  input wire co_ig_valid;
+  input wire co_ig_last;
+  input wire [TAG_W-1:0] co_ig_tag;
+  input wire [BT_DEPTH-1:0] gs_tag_aborted;
+  input wire [BT_DEPTH-1:0] abort_hold;
   output reg [BT_DEPTH-1:0] table_alloc;
+  output reg [BT_DEPTH-1:0] table_records;
+  output wire [BT_DEPTH-1:0] table_freed;
   output wire table_full;
   output reg [BTCNT_W-1:0] table_entries;
   output reg table_free_valid;
@@ -256,17 +279,52 @@ module nh_gs_table #(
   end
 
   // allocation
-  wire [BT_DEPTH-1:0] commit_hot = {{(BT_DEPTH - 1) {1'b0}}, commit_valid} << commit_tag;
-  wire [BT_DEPTH-1:0] release_hot = {{(BT_DEPTH - 1) {1'b0}}, ro_gs_release_valid} << ro_gs_release_tag;
+  // An entry has two holders. Reorder holds it until the last record of the
+  // burst has left. The line holds it until the correlator can no longer name
+  // the burst, which is after its last payload word, its miss or collision
+  // event, its late pop, or its abort, because the correlator drops an aborted
+  // burst at once. Only then, and once no abort of the tag waits to be counted,
+  // does the entry return to the free search.
+  wire [BT_DEPTH-1:0] one = {{(BT_DEPTH - 1) {1'b0}}, 1'b1};
+  wire [BT_DEPTH-1:0] commit_hot = commit_valid ? (one << commit_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] release_hot = ro_gs_release_valid ? (one << ro_gs_release_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] late_hot = late_valid ? (one << late_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] event_hot = co_gs_evt_valid ? (one << co_gs_evt_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] last_hot = (co_ig_valid && co_ig_last) ? (one << co_ig_tag) : {BT_DEPTH{1'b0}};
+  wire [BT_DEPTH-1:0] line_end = late_hot | event_hot | last_hot | gs_tag_aborted;
+
+  reg [BT_DEPTH-1:0] line_q;
+
+  assign table_freed = table_alloc & ~table_records & ~line_q & ~abort_hold;
+
+  wire [BT_DEPTH-1:0] alloc_next = (table_alloc & ~table_freed) | commit_hot;
+
+  // entries in use, counted in groups of eight
+  reg [GROUP_W:0] group_count[0:GROUPS-1];
+  reg [BTCNT_W-1:0] entries_next;
+
+  always @* begin
+    entries_next = {BTCNT_W{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_count[g] = {(GROUP_W + 1) {1'b0}};
+      for (b = 0; b < (1 << GROUP_W); b = b + 1) begin
+        group_count[g] = group_count[g] + {{GROUP_W{1'b0}}, alloc_next[g*(1<<GROUP_W)+b]};
+      end
+      entries_next = entries_next + {{(BTCNT_W - GROUP_W - 1) {1'b0}}, group_count[g]};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_alloc   <= {BT_DEPTH{1'b0}};
+      table_records <= {BT_DEPTH{1'b0}};
+      line_q        <= {BT_DEPTH{1'b0}};
       table_entries <= {BTCNT_W{1'b0}};
     end else begin
-      table_alloc <= (table_alloc & ~release_hot) | commit_hot;
-      table_entries <= table_entries + {{(BTCNT_W - 1) {1'b0}}, commit_valid}
-                                     - {{(BTCNT_W - 1) {1'b0}}, ro_gs_release_valid};
+      table_alloc   <= alloc_next;
+      table_records <= (table_records & ~release_hot) | commit_hot;
+      line_q        <= (line_q & ~line_end) | commit_hot;
+      table_entries <= entries_next;
     end
   end
 

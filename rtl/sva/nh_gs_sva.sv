@@ -19,6 +19,7 @@ module nh_gs_sva #(
     ro_gs_release_valid,
     ro_gs_release_tag,
     table_alloc,
+    table_records,
     commit_valid,
     commit_tag,
     head_pop,
@@ -47,6 +48,7 @@ module nh_gs_sva #(
   input wire ro_gs_release_valid;
   input wire [TAG_W-1:0] ro_gs_release_tag;
   input wire [BT_DEPTH-1:0] table_alloc;
+  input wire [BT_DEPTH-1:0] table_records;
   input wire commit_valid;
   input wire [TAG_W-1:0] commit_tag;
   input wire head_pop;
@@ -114,11 +116,11 @@ module nh_gs_sva #(
 
   release_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ro_gs_release_valid |-> table_alloc[ro_gs_release_tag]);
+      ro_gs_release_valid |-> table_records[ro_gs_release_tag]);
 
   // aborts
   abort_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) gs_abort_valid |-> table_alloc[gs_abort_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) gs_abort_valid |-> table_records[gs_abort_tag]);
 
   abort_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -134,7 +136,7 @@ module nh_gs_sva #(
       |=> gs_tag_aborted[abort_tag_q]);
 
   aborted_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) (gs_tag_aborted & ~table_alloc) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) (gs_tag_aborted & ~table_records) == 0);
 
   // window
   open_searches :
@@ -193,6 +195,7 @@ bind nh_gs nh_gs_sva #(
     .ro_gs_release_valid(ro_gs_release_valid),
     .ro_gs_release_tag  (ro_gs_release_tag),
     .table_alloc        (table_alloc),
+    .table_records      (table_records),
     .commit_valid       (commit_valid),
     .commit_tag         (table_free_tag),
     .head_pop           (u_head.head_pop),
@@ -204,8 +207,8 @@ bind nh_gs nh_gs_sva #(
 
 `endif
 
-// Burst table entries and the abort broadcast, against a shadow of the table
-// that follows commits and releases. It is also the property set of the
+// Burst table entries and the abort broadcast, against a shadow of reorder's
+// hold that follows commits and releases. It is also the property set of the
 // burst table proof.
 module nh_gs_table_sva #(
     parameter ZMAX = 64
@@ -218,10 +221,15 @@ module nh_gs_table_sva #(
     accept_giveback_valid,
     accept_giveback_slot,
     table_alloc,
+    table_records,
+    table_line,
+    table_freed,
+    abort_hold,
     gs_rg_entries,
     gs_ct_release_valid,
     gs_ct_release_slot,
     gs_abort_valid,
+    gs_rg_abort_valid,
     gs_abort_tag,
     gs_tag_aborted,
     ro_gs_release_valid,
@@ -250,10 +258,15 @@ module nh_gs_table_sva #(
   input wire accept_giveback_valid;
   input wire [CSLOT_W-1:0] accept_giveback_slot;
   input wire [BT_DEPTH-1:0] table_alloc;
+  input wire [BT_DEPTH-1:0] table_records;
+  input wire [BT_DEPTH-1:0] table_line;
+  input wire [BT_DEPTH-1:0] table_freed;
+  input wire [BT_DEPTH-1:0] abort_hold;
   input wire [BTCNT_W-1:0] gs_rg_entries;
   input wire gs_ct_release_valid;
   input wire [CSLOT_W-1:0] gs_ct_release_slot;
   input wire gs_abort_valid;
+  input wire gs_rg_abort_valid;
   input wire [TAG_W-1:0] gs_abort_tag;
   input wire [BT_DEPTH-1:0] gs_tag_aborted;
   input wire ro_gs_release_valid;
@@ -315,22 +328,32 @@ module nh_gs_table_sva #(
   end
 
   // allocation and release
+  // Commits alone take entries, so a tag that the free search offered stays
+  // free until the commit, however late in the acceptance it comes.
   entry_allocated_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !commit_valid || !alloc_q[commit_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_valid || !table_alloc[commit_tag]);
 
   // From the decision on, the free tag search has seen the previous commit.
   wire accept_late = (accept_state >= 3'd2) && (accept_state <= 3'd5);
 
   free_tag_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !accept_late || (free_valid && !alloc_q[commit_tag]));
+      !accept_late || (free_valid && !table_alloc[commit_tag]));
 
   entry_map :
-  assert property (@(posedge clk) disable iff (!rst_n) table_alloc == alloc_q);
+  assert property (@(posedge clk) disable iff (!rst_n) table_records == alloc_q);
+
+  entry_holders :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((table_records | table_line | abort_hold) & ~table_alloc) == 0);
+
+  entry_freed_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (table_freed & (table_records | table_line | abort_hold | ~table_alloc)) == 0);
 
   entry_count :
   assert property (@(posedge clk) disable iff (!rst_n) gs_rg_entries == BTCNT_W'($countones(
-      alloc_q
+      table_alloc
   )));
 
   use_returned_once :
@@ -377,7 +400,33 @@ module nh_gs_table_sva #(
   wire [BT_DEPTH-1:0] sent = abort_hot;
 
   abort_taken_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) (abort_taken & ~alloc_q) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) (abort_taken & ~table_alloc) == 0);
+
+  abort_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ((abort_pending | picked) & ~abort_hold) == 0);
+
+  // every broadcast abort is counted, and a counted one that is not broadcast
+  // names a burst whose records have all left
+  reg count_valid_q;
+  reg [TAG_W-1:0] count_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_valid_q <= 1'b0;
+      count_tag_q   <= {TAG_W{1'b0}};
+    end else begin
+      count_valid_q <= pick_valid;
+      count_tag_q   <= pick_tag;
+    end
+  end
+
+  abort_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gs_rg_abort_valid == count_valid_q && (!gs_abort_valid || gs_rg_abort_valid));
+
+  abort_count_only_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gs_rg_abort_valid || gs_abort_valid || !alloc_q[count_tag_q]);
 
   abort_stages_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -401,10 +450,15 @@ bind nh_gs nh_gs_table_sva #(
     .accept_giveback_valid(accept_giveback_valid),
     .accept_giveback_slot (accept_giveback_slot),
     .table_alloc          (table_alloc),
+    .table_records        (table_records),
+    .table_line           (u_table.line_q),
+    .table_freed          (table_freed),
+    .abort_hold           (abort_hold),
     .gs_rg_entries        (gs_rg_entries),
     .gs_ct_release_valid  (gs_ct_release_valid),
     .gs_ct_release_slot   (gs_ct_release_slot),
     .gs_abort_valid       (gs_abort_valid),
+    .gs_rg_abort_valid    (gs_rg_abort_valid),
     .gs_abort_tag         (gs_abort_tag),
     .gs_tag_aborted       (gs_tag_aborted),
     .ro_gs_release_valid  (ro_gs_release_valid),
@@ -420,3 +474,110 @@ bind nh_gs nh_gs_table_sva #(
     .return_valid         (u_table.release_s1_q),
     .return_slot          (u_table.release_slot_s1_q)
 );
+
+// Every event of the units after the sequencer names an entry that the table
+// still holds, for reorder or for the line, so no entry is handed to a new
+// grant while any unit can still name it. The burst table proof checks it
+// against its neighbours' promises, and the top level against the units.
+module nh_gs_name_sva #(
+    parameter ZMAX = 64
+) (
+    clk,
+    rst_n,
+    table_alloc,
+    table_held,
+    co_gs_evt_valid,
+    co_gs_evt_tag,
+    co_ig_valid,
+    co_ig_tag,
+    ig_gs_overflow_valid,
+    ig_gs_overflow_tag,
+    ig_sc_head_valid,
+    ig_sc_head_tag,
+    sc_dc_load_valid,
+    sc_dc_load_tag,
+    sc_ro_alloc_valid,
+    sc_ro_alloc_tag,
+    ro_gs_release_valid,
+    ro_gs_release_tag
+);
+
+  `include "nh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BT_DEPTH-1:0] table_alloc;
+  input wire [BT_DEPTH-1:0] table_held;
+  input wire co_gs_evt_valid;
+  input wire [TAG_W-1:0] co_gs_evt_tag;
+  input wire co_ig_valid;
+  input wire [TAG_W-1:0] co_ig_tag;
+  input wire ig_gs_overflow_valid;
+  input wire [TAG_W-1:0] ig_gs_overflow_tag;
+  input wire ig_sc_head_valid;
+  input wire [TAG_W-1:0] ig_sc_head_tag;
+  input wire sc_dc_load_valid;
+  input wire [TAG_W-1:0] sc_dc_load_tag;
+  input wire sc_ro_alloc_valid;
+  input wire [TAG_W-1:0] sc_ro_alloc_tag;
+  input wire ro_gs_release_valid;
+  input wire [TAG_W-1:0] ro_gs_release_tag;
+
+  held_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (table_held & ~table_alloc) == 0);
+
+  // correlator
+  name_co_event :
+  assert property (@(posedge clk) disable iff (!rst_n) !co_gs_evt_valid || table_held[co_gs_evt_tag]);
+
+  name_co_word :
+  assert property (@(posedge clk) disable iff (!rst_n) !co_ig_valid || table_held[co_ig_tag]);
+
+  // ingest
+  name_ig_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ig_gs_overflow_valid || table_held[ig_gs_overflow_tag]);
+
+  name_ig_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !ig_sc_head_valid || table_held[ig_sc_head_tag]);
+
+  // scheduler
+  name_sc_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !sc_dc_load_valid || table_held[sc_dc_load_tag]);
+
+  name_sc_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) !sc_ro_alloc_valid || table_held[sc_ro_alloc_tag]);
+
+  // reorder
+  name_ro_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ro_gs_release_valid || table_held[ro_gs_release_tag]);
+
+endmodule
+
+`ifndef FORMAL
+
+bind nh_top nh_gs_name_sva #(
+    .ZMAX(ZMAX)
+) u_nh_gs_name_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n_sync),
+    .table_alloc         (u_gs.table_alloc),
+    .table_held          (u_gs.table_records | u_gs.u_table.line_q),
+    .co_gs_evt_valid     (co_gs_evt_valid),
+    .co_gs_evt_tag       (co_gs_evt_tag),
+    .co_ig_valid         (co_ig_valid),
+    .co_ig_tag           (co_ig_tag),
+    .ig_gs_overflow_valid(ig_gs_overflow_valid),
+    .ig_gs_overflow_tag  (ig_gs_overflow_tag),
+    .ig_sc_head_valid    (ig_sc_head_valid),
+    .ig_sc_head_tag      (ig_sc_head_cwd[CWD_TAG_LSB+:TAG_W]),
+    .sc_dc_load_valid    (sc_dc_load_valid),
+    .sc_dc_load_tag      (sc_dc_load_cwd[CWD_TAG_LSB+:TAG_W]),
+    .sc_ro_alloc_valid   (sc_ro_alloc_valid),
+    .sc_ro_alloc_tag     (sc_ro_alloc_cwd[CWD_TAG_LSB+:TAG_W]),
+    .ro_gs_release_valid (ro_gs_release_valid),
+    .ro_gs_release_tag   (ro_gs_release_tag)
+);
+
+`endif
