@@ -87,13 +87,34 @@ Burst tags
 ----------
 
 A burst's tag is the index of its burst table entry (7 bits). It is given at
-acceptance and stays valid until the burst's last record has left the output,
-when reorder releases it. Every item that belongs to a burst carries the tag:
-the correlator's payload words, ingest slots, the codeword descriptor, decoder
-slots, message memory entries and reorder descriptors.
+acceptance. Every item that belongs to a burst carries the tag: the
+correlator's payload words and events, ingest slots, the codeword descriptor,
+decoder slots, message memory entries and reorder descriptors.
+
+An entry has two holders, and it returns to the free search only when both
+have let go and no abort of the tag waits in the sequencer's abort queue:
+
+- Reorder holds it from acceptance until the last record of the burst has
+  left, when it pulses ``ro_gs_release_*``.
+- The line holds it from acceptance until the correlator can no longer name
+  the burst. That is when the head finds the grant late, when the correlator
+  sends the last payload word (``co_ig_last``, padding included), when it
+  reports a miss or a collision for the burst, or when the burst's bit in
+  ``gs_tag_aborted`` is set, because the correlator drops an aborted burst in
+  that cycle.
+
+The line usually lets go long before reorder. The exception is a short burst
+on a slow line, whose only codeword can be decoded and delivered while its
+padding still arrives. A collision found in that padding names the burst
+after reorder has released it. We keep the entry, so the collision is counted
+against the right ONU and a later grant cannot take the tag in the meantime.
+Such an abort is counted (``gs_rg_abort_valid``) but not broadcast, because
+nothing of the burst is left and reorder would emit its records again. Only
+commits take entries, so the free tag search, which is two cycles old, can
+never offer an entry that has been taken since.
 
 The sequencer keeps ``gs_tag_aborted``, one bit per tag, set when the burst is
-aborted and cleared when its entry is released. Every unit that holds an item
+aborted and cleared when reorder releases it. Every unit that holds an item
 checks this vector each cycle and drops the item. The one exception is a
 codeword that the scheduler admits in the cycle the bit is set. It goes on to
 the decoder, which ends it as aborted, so every admission still produces one
@@ -165,6 +186,10 @@ one abort per cycle and queues simultaneous ones (an overflow and a collision
 can meet). Causes: miss and collision from the correlator, overflow from
 ``ig_gs_overflow_*``, late from the sequencer's own head check.
 
+The registers unit counts ``gs_rg_abort_valid``, which pulses with every
+``gs_abort_valid`` and also for an abort of a burst that reorder has already
+released. Only the second kind is counted without a broadcast (see Burst tags).
+
 Ingest, scheduler and decoder
 -----------------------------
 
@@ -225,8 +250,9 @@ Every load produces exactly one completion.
 
 Reorder reads the burst table for aborted records with ``ro_gs_rd_tag`` and
 gets ``gs_ro_rd_*`` one cycle later. When the last record of a burst has left
-it pulses ``ro_gs_release_*``, and the sequencer frees the entry, clears the
-tag's aborted bit and returns the code slot use (``gs_ct_release_*``). For an
+it pulses ``ro_gs_release_*``, and the sequencer clears the tag's aborted bit,
+returns the code slot use (``gs_ct_release_*``) and frees the entry once the
+line has let go of it too (see Burst tags). For an
 aborted burst, reorder emits the aborted records once no ingest slot
 (``ig_slot_busy``, ``ig_slot_tags``) and no descriptor of the tag waits for the
 decoder. Each record that leaves is copied to ``ro_rg_rec`` for the statistics.

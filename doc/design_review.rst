@@ -8,7 +8,8 @@ R4), and a review of the decoder's shorter slot turnaround, a scheduler
 test and the decoder unit tests added D1 to D4. Moving the scheduler's grants
 one boundary ahead, so that it can announce a codeword's last iteration, added
 S1 to S4, and a test of a code slot open against a grant added C1. Tests written to
-close coverage gaps added C2. The table keeps each failing case, its severity, the fix that is now in
+close coverage gaps added C2, and the fix of the burst table's entry lifetime
+added C3 to C5. The table keeps each failing case, its severity, the fix that is now in
 the design, and the test or run that covers it. The status column says whether
 that test or run exists and passes in this tree, as run with the make target
 named in the README.
@@ -264,9 +265,41 @@ named in the README.
        names the tag, which now belongs to the new burst. The new burst is
        aborted and reorder releases an entry that is not allocated.
      - High
-     - Not built. The entry must stay out of the free search while the line
-       can still name it, without letting an offered entry leave the offered
-       set during an acceptance.
-     - ``test_tag_reuse_after_delivery``; ``test_abort_after_delivery`` for
-       the count
-     - both fail (listed)
+     - An entry has two holders, reorder until the last record has left and
+       the line until the correlator can no longer name the burst (last
+       payload word, miss or collision event, late pop, or abort), and
+       returns to the free search only when both have let go and no abort of
+       it waits. Only commits take entries, so an offered entry stays free
+       through its acceptance. A fixed hold of the window's recent tags was
+       tried first and dropped, because it let an offered entry leave the
+       free set during an acceptance.
+     - ``test_tag_reuse_after_delivery``; the naming checks of
+       ``nh_gs_name_sva`` in every top-level test and in ``gs_table``
+     - passes
+   * - C3
+     - The same collision, with no grant in between, found the entry free and
+       was dropped, so ``CNT_COLLISION`` missed it.
+     - Medium
+     - The held entry takes the collision. It is counted against the burst
+       (``gs_rg_abort_valid``) and not broadcast, because the burst has no
+       record left and reorder would emit its records again.
+     - ``test_abort_after_delivery``
+     - passes
+   * - C4
+     - An abort picked in the cycle in which reorder releases its burst was
+       dropped without being counted. Found by reading the abort unit.
+     - Low
+     - The pick is always counted, and broadcast only while reorder holds the
+       entry.
+     - ``abort_counted`` and ``abort_count_only_delivered`` in ``gs_table``;
+       no directed test
+     - proved
+   * - C5
+     - The specification gave no time from an abort to the output, so
+       ``test_abort_stages`` assumed that a record first presented 16 cycles
+       after the abort broadcast is an aborted one.
+     - Low
+     - The specification gives the bound from the deciding word, with its
+       conditions (Aborts), and the test checks that figure.
+     - ``test_abort_stages``
+     - passes

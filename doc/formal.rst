@@ -52,9 +52,15 @@ Proofs
      - abc pdr, unbounded
    * - ``gs_table``
      - ``nh_gs``, 16 tags
-     - A commit takes a free entry, the allocation map and entry count match
-       the shadow, an abort names an allocated tag, at most once per burst,
-       and the aborted map matches the broadcasts.
+     - A commit takes a free entry, and an entry offered by the free search
+       is still free when the commit comes. Reorder's hold matches the
+       shadow, the entry count matches the allocation map, an entry is freed
+       only when reorder, the line and the abort queue have all let go, and no
+       event of the correlator, ingest, scheduler or reorder names an entry
+       that neither reorder nor the line holds (``nh_gs_name_sva``). An abort
+       names an allocated tag, at most once per burst, every pick is counted,
+       one that is not broadcast names a burst that reorder has released, and
+       the aborted map matches the broadcasts.
      - smtbmc k-induction, depth 40, unbounded
    * - ``gs_uses``
      - ``nh_gs``, 16 tags
@@ -65,8 +71,8 @@ Proofs
      - as above
      - Covers: two codewords start in one cycle, an admission with more than
        one busy slot, an abort that drops a pending slot and a release in
-       ingest, and a commit, an abort and a returned code slot use in the
-       sequencer.
+       ingest, and a commit, an abort, an abort counted without a broadcast
+       and a returned code slot use in the sequencer.
      - smtbmc cover, 12 and 40 cycles
    * - ``rg_count``
      - ``nh_rg_cnt`` (every global and histogram counter)
@@ -114,6 +120,19 @@ in number. The bound is 9 cycles in ``ro_progress`` and 1,697 at ``ZMAX=64``
 with the full pool, where the simulations check it. ``ro_progress`` keeps only
 this property, which lets it reach 30 cycles.
 
+Until the line's hold was added, the burst table proof let reorder release
+any allocated tag and left the correlator's events free, and the table
+dropped an event for a tag that was not allocated. That environment could not
+express the fix, because an entry then stays allocated after reorder's release
+while the correlator can still name it. A first fix that kept the window's
+recent tags out of the free search broke ``free_tag_ready``: a tag that the
+search had offered could become held during the acceptance. The environment
+now follows each neighbour's own view of a burst (queued, held by the
+correlator, held by reorder, opened), and the checks ``line_covers_queue``,
+``line_covers_correlator`` and ``records_match_reorder`` tie the table to that
+view. They are also what closes the induction. A tag's reuse lies beyond the
+cover depth, because acceptance alone takes about 30 cycles per grant.
+
 Assumptions
 -----------
 
@@ -128,8 +147,13 @@ Assumptions
        admitted slot. The aborted vector and the engines' completions are
        free.
    * - ``gs_table``, ``gs_uses``, ``gs_reach``
-     - Reorder releases only an allocated tag. Grants, profiles, code slots,
-       correlator and overflow events are free.
+     - The neighbours name a burst only while they hold it, as the proof's
+       shadow follows them. The head opens or finds late each committed grant
+       once. The correlator names a burst from its open until its last payload
+       word, its miss or collision event, or the cycle in which its aborted
+       bit is first set. Ingest and the scheduler name a burst only after its
+       open and before its release, and reorder releases only a burst it
+       holds. Grants, profiles and code slots are free.
    * - ``rg_count``
      - None.
    * - ``ro_flow``, ``ro_reach``, ``ro_progress``
@@ -168,6 +192,10 @@ are never switches in the product.
      - ``nh_gs_abort.v``
      - An abort event is taken again for a tag already taken
      - ``abort_stages_apart``
+   * - ``gs_table``
+     - ``nh_gs_table.v``
+     - The line lets go of a burst at any payload word, not only the last
+     - ``line_covers_correlator``
    * - ``gs_uses``
      - ``nh_gs_table.v``
      - A returned use is never taken off the count

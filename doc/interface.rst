@@ -203,10 +203,21 @@ Grants
 
 Grants must be sent in time order. The grant port accepts a grant into the
 burst table, which also serves as the grant queue. The table has 128 entries.
-An entry stays allocated from acceptance until the last record of the burst has
-left the output, and ``grant_tready`` is low while no entry is free or while
-the previous grant is still being checked. Acceptance takes up to 32 cycles per
-grant.
+``grant_tready`` is low while no entry is free or while the previous grant is
+still being checked. Acceptance takes up to 32 cycles per grant.
+
+An entry is allocated at acceptance and becomes free again only when both of
+these hold:
+
+- the last record of the burst has left the output;
+- the line is done with the burst: its grant was found late, its window closed
+  on a miss, its last payload word (padding included) has arrived, or the
+  burst was aborted.
+
+Either can come first. On a slow line a burst can deliver its last record
+while its padding still arrives. Its entry then stays allocated until the
+padding has passed or the next window has opened, because a collision in that
+padding still belongs to this burst (see Aborts).
 
 On acceptance the grant is checked. It is rejected when any of these holds:
 
@@ -548,9 +559,34 @@ accepts any split of the burst into a first part of normal records and a second
 part of aborted records. An aborted burst whose codewords were all delivered
 already yields no further record.
 
+The split is bounded for collisions and misses. Count from the cycle in which
+the valid word that decides the abort is presented on ``soft_llr``: the word
+at which the next window opens, or the first valid word after a window that
+closed without a match. A record of the burst that is first presented more
+than ``16 + 3 * ZMAX / 16`` cycles later (28 at ``ZMAX=64``, 64 at
+``ZMAX=256``) is an aborted record. This holds while the sink is ready in
+every cycle, no other abort is decided within those cycles, and no codeword of
+another burst is unloaded from the decoder within them.
+
+The figure adds up as follows. The abort takes effect inside the block 10
+cycles after the word, and from then on no codeword of the burst is taken for
+delivery. A record taken in that cycle reaches the output 5 cycles later when
+nothing is ahead of it. Otherwise up to six items wait ahead of it on the way
+out, each a record beat or a page of at most ``ZMAX / 32`` payload beats. The
+way out reads a page only in a cycle in which the decoder writes none, and a
+codeword of the burst that is being unloaded can write one more page after the
+abort, which adds a cycle. Another burst's unload could add many more, hence
+the last condition.
+
 Each abort increments its global counter (``CNT_MISS``, ``CNT_COLLISION``,
 ``CNT_LATE`` or ``CNT_OVERFLOW``) and sets its interrupt status bit, and a miss
 also increments the ONU's miss counter.
+
+A collision can land in the padding of a burst whose records have all left
+(see the burst table above). It is counted against that burst in
+``CNT_COLLISION`` and sets the collision interrupt bit like any other, and it
+aborts nothing: no record follows, and the next burst, which opened the
+window, is not affected.
 
 Register map
 ------------
