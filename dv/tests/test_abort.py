@@ -19,10 +19,8 @@ from tb.tlm import Tlm
 
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
 
-# The specification gives no latency from an abort to the output. A record
-# beat that the block first presents this many cycles after the abort pulse
-# must already be an aborted one.
-ABORT_SETTLE = 16
+# latest first presentation of a normal record after the collision word
+ABORT_RECORD_CYCLES = 16 + 3 * ZMAX // 16
 
 READY = 0.8
 FOLLOWER_WINDOW = 40
@@ -604,9 +602,10 @@ def check_case(case, env, watch, preds):
             failures.append(f"{where}: codeword {rec.index} was on the output before the abort as an aborted record")
         if not rec.aborted and life.ended is None:
             failures.append(f"{where}: packet of codeword {rec.index} never ended")
-        if life.shown > cycle + ABORT_SETTLE and not rec.aborted:
-            failures.append(f"{where}: codeword {rec.index} presented {life.shown - cycle} cycles after "
-                            f"the abort as a normal record: {rec.brief()}")
+        decided = env.epoch.word_cycle[case.collision_word]
+        if life.shown > decided + ABORT_RECORD_CYCLES and not rec.aborted:
+            failures.append(f"{where}: codeword {rec.index} presented {life.shown - decided} cycles after "
+                            f"the collision word as a normal record: {rec.brief()}")
     target = next((rec for rec in recs if (rec.burst, rec.index) == case.target), None)
     if case.stage in ("payload", "record", "record_next") and (target is None or target.aborted):
         failures.append(f"{where}: codeword {case.target} whose record beat left is not delivered: "
