@@ -279,12 +279,10 @@ module nh_gs_table #(
   end
 
   // allocation
-  // An entry has two holders. Reorder holds it until the last record of the
-  // burst has left. The line holds it until the correlator can no longer name
-  // the burst, which is after its last payload word, its miss or collision
-  // event, its late pop, or its abort, because the correlator drops an aborted
-  // burst at once. Only then, and once no abort of the tag waits to be counted,
-  // does the entry return to the free search.
+  // The line lets go of a burst once the correlator can no longer name it:
+  // after its last payload word, its miss or collision event, its late pop, or
+  // its abort, since the correlator drops an aborted burst at once. Reorder
+  // can let go first, when a short burst is delivered while padding arrives.
   wire [BT_DEPTH-1:0] one = {{(BT_DEPTH - 1) {1'b0}}, 1'b1};
   wire [BT_DEPTH-1:0] commit_hot = commit_valid ? (one << commit_tag) : {BT_DEPTH{1'b0}};
   wire [BT_DEPTH-1:0] release_hot = ro_gs_release_valid ? (one << ro_gs_release_tag) : {BT_DEPTH{1'b0}};
