@@ -2,8 +2,8 @@
 // profile registers, the global counters, the interrupt and the iteration
 // histogram. Local writes complete without a wait state and local reads take
 // one, through a registered read mux. Code table accesses are passed on and
-// wait for the code table's acknowledge, and per-ONU counter accesses wait for
-// the counter engine when it is busy.
+// wait for the code table's acknowledge. Per-ONU counter writes complete
+// without a wait state and their reads take five.
 module nh_rg #(
     parameter ZMAX = 64
 ) (
@@ -163,7 +163,6 @@ module nh_rg #(
   reg ct_wait_q;
   reg onu_wait_q;
 
-  wire onu_op_ready;
   wire onu_rd_valid;
   wire [CNT_W-1:0] onu_rd_data;
 
@@ -176,8 +175,8 @@ module nh_rg #(
   wire loc_rd_go = apb_open && penable && cls_local && !pwrite;
   wire ct_go = apb_open && sel_ct && !ct_wait_q;
   wire ct_done = ct_wait_q && ct_rg_ack;
-  wire onu_wr_go = apb_open && sel_onu && pwrite && onu_op_ready;
-  wire onu_rd_go = apb_open && penable && sel_onu && !pwrite && !onu_wait_q && onu_op_ready;
+  wire onu_wr_go = apb_open && sel_onu && pwrite;
+  wire onu_rd_go = apb_open && penable && sel_onu && !pwrite && !onu_wait_q;
 
   wire wr_en = apb_done && pwrite && cls_local && !loc_err;
 
@@ -458,7 +457,6 @@ module nh_rg #(
       .rec_corr_bits(rec_corr_bits),
       .miss_valid   (events[IRQ_MISS]),
       .miss_onu     (gs_abort_onu),
-      .op_ready     (onu_op_ready),
       .op_valid     ((apb_done && pwrite && sel_onu) || onu_rd_go),
       .op_clear     (pwrite),
       .op_onu       (onu_num),

@@ -110,22 +110,117 @@ module nh_rg_sva (
 
 endmodule
 
-// Checker of the per-ONU counter engine
-module nh_rg_onu_sva (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       queue_drop,
-    input wire [4:0] queue_level_q,
-    input wire       init_q,
-    input wire       busy_q,
-    input wire       issue,
-    input wire       op_valid,
-    input wire       op_ready,
-    input wire       slot_valid_q,
-    input wire [4:0] slot_ahead_q,
-    input wire       ram_ce,
-    input wire       ram_we,
-    input wire       rd_valid
+// Checker of the per-ONU counters. A model written from the register map keeps
+// every counter, taking a clear before the events of its own cycle, and each
+// read must return the model as it stood when the read was accepted.
+module nh_rg_onu_sva #(
+    parameter ONU_W = 8,
+    parameter CNT_W = 32
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        rec_valid,
+    input wire [ 7:0] rec_onu,
+    input wire        rec_failed,
+    input wire [15:0] rec_corr_bits,
+    input wire        miss_valid,
+    input wire [ 7:0] miss_onu,
+    input wire        op_valid,
+    input wire        op_clear,
+    input wire [ 7:0] op_onu,
+    input wire [ 1:0] op_field,
+    input wire        rd_valid,
+    input wire [31:0] rd_data
+);
+
+  localparam ONU_N = 1 << ONU_W;
+  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+  localparam READ_DELAY = 4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  function automatic [CNT_W-1:0] saturate(input [CNT_W-1:0] value, input [15:0] amount);
+    reg [CNT_W+16:0] sum;
+    begin
+      sum = {17'd0, value} + {{(CNT_W + 1) {1'b0}}, amount};
+      saturate = (sum > {17'd0, CNT_MAX}) ? CNT_MAX : sum[CNT_W-1:0];
+    end
+  endfunction
+
+  function automatic [31:0] widen(input [CNT_W-1:0] value);
+    begin
+      widen = 32'd0;
+      widen[CNT_W-1:0] = value;
+    end
+  endfunction
+
+  // model, one entry per field and ONU
+  reg [CNT_W-1:0] model_q[0:3*ONU_N-1];
+
+  wire rec_counts = rec_valid && (rec_failed || (rec_corr_bits != 16'd0));
+  wire [ONU_W+1:0] rec_index = {rec_failed ? 2'd1 : 2'd0, rec_onu[ONU_W-1:0]};
+  wire [15:0] rec_amount = rec_failed ? 16'd1 : rec_corr_bits;
+  wire [ONU_W+1:0] miss_index = {2'd2, miss_onu[ONU_W-1:0]};
+  wire [ONU_W+1:0] op_index = {op_field, op_onu[ONU_W-1:0]};
+  wire op_wipe = op_valid && op_clear;
+
+  wire [CNT_W-1:0] rec_before = (op_wipe && (op_index == rec_index)) ? {CNT_W{1'b0}} : model_q[rec_index];
+  wire [CNT_W-1:0] miss_before = (op_wipe && (op_index == miss_index)) ? {CNT_W{1'b0}} : model_q[miss_index];
+
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < 3 * ONU_N; i = i + 1) model_q[i] <= {CNT_W{1'b0}};
+    end else begin
+      if (op_wipe) model_q[op_index] <= {CNT_W{1'b0}};
+      if (rec_counts) model_q[rec_index] <= saturate(rec_before, rec_amount);
+      if (miss_valid) model_q[miss_index] <= saturate(miss_before, 16'd1);
+    end
+  end
+
+  // expected read data, in step with the read pipeline
+  reg [CNT_W-1:0] expected_q[0:READ_DELAY-1];
+  reg [READ_DELAY-1:0] reading_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_q <= {READ_DELAY{1'b0}};
+    end else begin
+      reading_q <= {reading_q[READ_DELAY-2:0], op_valid && !op_clear};
+    end
+  end
+
+  always @(posedge clk) begin
+    expected_q[0] <= model_q[op_index];
+    for (i = 1; i < READ_DELAY; i = i + 1) expected_q[i] <= expected_q[i-1];
+  end
+
+  // every event applied exactly once, no clear lost
+  exactly_once :
+  assert property (rd_valid |-> rd_data == widen(expected_q[READ_DELAY-1]));
+
+  read_answered :
+  assert property (rd_valid == reading_q[READ_DELAY-1]);
+
+  unmapped_field_unused :
+  assert property (op_valid |-> op_field != 2'd3);
+
+endmodule
+
+// Checker of one counter engine
+module nh_rg_field_sva #(
+    parameter ONU_W = 8
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             event_valid,
+    input wire [ONU_W-1:0] event_onu,
+    input wire             valid_s2,
+    input wire [ONU_W-1:0] onu_s2
 );
 
   default clocking cb @(posedge clk);
@@ -133,31 +228,12 @@ module nh_rg_onu_sva (
 
   default disable iff (!rst_n);
 
-  // Every update must find room in the queue, or a count would be lost.
+  // every event is written two cycles later, and every write had its event
   no_update_lost :
-  assert property (!queue_drop);
+  assert property (event_valid |-> ##2 valid_s2 && (onu_s2 == $past(event_onu, 2)));
 
-  queue_level_bound :
-  assert property (queue_level_q <= 5'd16);
-
-  slot_ahead_bound :
-  assert property (slot_valid_q |-> slot_ahead_q <= queue_level_q);
-
-  op_only_when_ready :
-  assert property (op_valid |-> op_ready);
-
-  // one RAM access per cycle: read on issue, write in the next cycle
-  issue_not_in_write :
-  assert property (issue |-> !busy_q && !init_q);
-
-  write_after_read :
-  assert property (ram_we && !init_q |-> busy_q);
-
-  ram_idle_otherwise :
-  assert property (ram_ce |-> init_q || issue || busy_q);
-
-  read_answers_slot :
-  assert property (rd_valid |-> $past(slot_valid_q));
+  no_update_added :
+  assert property (valid_s2 |-> $past(event_valid, 2));
 
 endmodule
 
@@ -187,21 +263,35 @@ bind nh_rg nh_rg_sva u_rg_sva (
     .rg_prof_active(rg_prof_active)
 );
 
-bind nh_rg_onu nh_rg_onu_sva u_onu_sva (
+bind nh_rg_onu nh_rg_onu_sva #(
+    .ONU_W(ONU_W),
+    .CNT_W(CNT_W)
+) u_onu_sva (
     .clk          (clk),
     .rst_n        (rst_n),
-    .queue_drop   (queue_drop),
-    .queue_level_q(queue_level_q),
-    .init_q       (init_q),
-    .busy_q       (busy_q),
-    .issue        (issue),
+    .rec_valid    (rec_valid),
+    .rec_onu      (rec_onu),
+    .rec_failed   (rec_failed),
+    .rec_corr_bits(rec_corr_bits),
+    .miss_valid   (miss_valid),
+    .miss_onu     (miss_onu),
     .op_valid     (op_valid),
-    .op_ready     (op_ready),
-    .slot_valid_q (slot_valid_q),
-    .slot_ahead_q (slot_ahead_q),
-    .ram_ce       (ram_ce),
-    .ram_we       (ram_we),
-    .rd_valid     (rd_valid)
+    .op_clear     (op_clear),
+    .op_onu       (op_onu),
+    .op_field     (op_field),
+    .rd_valid     (rd_valid),
+    .rd_data      (rd_data)
+);
+
+bind nh_rg_field nh_rg_field_sva #(
+    .ONU_W(ONU_W)
+) u_field_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .event_valid(event_valid),
+    .event_onu  (event_onu),
+    .valid_s2   (valid_s2),
+    .onu_s2     (onu_s2)
 );
 
 `endif

@@ -1,10 +1,10 @@
-"""Counter saturation of the registers unit: a unit test of the per-ONU counters."""
+"""Unit tests of the per-ONU counters: fields, saturation and event storms."""
 
 import os
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-TESTS = ["test_onu_fields", "test_onu_corr_saturates"]
+TESTS = ["test_onu_fields", "test_onu_corr_saturates", "test_onu_storm"]
 ZMAX = 64
 
 
@@ -13,7 +13,7 @@ def sources(root):
 
     rtl = Path(root) / "rtl"
     files, incdirs = expand(rtl / "nh_top.f", [], [rtl / "include"])
-    keep = {"nh_rg_onu.v", "nh_ram_sp.v", "nh_ram_1r1w.v", "nh_fifo.v"}
+    keep = {"nh_rg_onu.v", "nh_rg_field.v", "nh_ram_sp.v", "nh_ram_1r1w.v", "nh_fifo.v"}
     files = [path for path in files if path.name in keep or path.parent.name == "macros"]
     checker = rtl / "sva" / "nh_rg_sva.sv"
     if checker.exists():

@@ -1,6 +1,7 @@
-"""Per-ONU counter unit tests: field selection, clear, and saturation of the corrected-bit counter."""
+"""Per-ONU counter unit tests: field selection, clear, saturation, and storms of events meeting APB accesses."""
 
 import os
+import random
 
 import cocotb
 from cocotb.clock import Clock
@@ -17,12 +18,10 @@ FIELD_NAMES = {FIELD_CORR: "ONU_CORR", FIELD_FAILED: "ONU_FAILED", FIELD_MISS: "
 CNT_MAX = (1 << 32) - 1
 CORR_MAX = (1 << 16) - 1
 
-# The specification allows one update every two cycles, and the RAM is
-# cleared during the 256 cycles after reset.
-UPDATE_GAP = 2
-INIT_LIMIT = 400
+# The directed tests space their events and accesses; the storm test does not.
+UPDATE_GAP = 1
+RESET_WAIT = 4
 READ_LIMIT = 64
-QUEUE_DRAIN = 40
 
 
 class Counters:
@@ -69,13 +68,8 @@ class Bench:
         for _ in range(4):
             await self.edge
         dut.rst_n.value = 1
-        for cycle in range(INIT_LIMIT):
-            await ReadOnly()
-            ready = int(dut.op_ready.value)
+        for _ in range(RESET_WAIT):
             await self.edge
-            if ready:
-                return cycle
-        raise AssertionError(f"op_ready still low {INIT_LIMIT} cycles after reset")
 
     async def record(self, onu, failed, corr_bits, count=1):
         dut = self.dut
@@ -101,37 +95,25 @@ class Bench:
         self.model.add(onu, FIELD_MISS, 1)
 
     async def access(self, onu, field, clear):
-        """One read or clear once the update queue has drained; returns the data read, None for a clear."""
+        """One read or clear; returns the data read, None for a clear."""
         dut = self.dut
-        for _ in range(QUEUE_DRAIN):
-            await self.edge
         dut.op_valid.value = 1
         dut.op_clear.value = int(clear)
         dut.op_onu.value = onu
         dut.op_field.value = field
-        for _ in range(READ_LIMIT):
-            await ReadOnly()
-            ready = int(dut.op_ready.value)
-            await self.edge
-            if ready:
-                break
-        else:
-            raise AssertionError(f"op_ready stayed low for {READ_LIMIT} cycles")
+        await self.edge
         dut.op_valid.value = 0
-        data = None
+        if clear:
+            self.model.clear(onu, field)
+            return None
         for _ in range(READ_LIMIT):
             await ReadOnly()
             if int(dut.rd_valid.value):
                 data = int(dut.rd_data.value)
-                break
+                await self.edge
+                return data
             await self.edge
-        await self.edge
-        if clear:
-            self.model.clear(onu, field)
-            return None
-        if data is None:
-            raise AssertionError(f"no rd_valid within {READ_LIMIT} cycles of a read")
-        return data
+        raise AssertionError(f"no rd_valid within {READ_LIMIT} cycles of a read")
 
     async def check(self, onu, field, where):
         got = await self.access(onu, field, clear=False)
@@ -211,4 +193,126 @@ async def test_onu_corr_saturates(dut):
     await bench.record(onu, False, 9)
     await bench.check(onu, FIELD_CORR, "after an update of the cleared counter")
     bench.expect(bench.model.get(onu, FIELD_CORR) == 9, "model: the cleared counter should hold 9")
+    bench.finish()
+
+
+class Storm:
+    """Events on both ports in every cycle, with reads and clears in between.
+
+    The model takes each cycle in the order of the register map: a clear
+    accepted in a cycle goes first, then that cycle's record and miss, and a
+    read accepted in a cycle returns the count before that cycle's events.
+    """
+
+    def __init__(self, bench, rng):
+        self.bench = bench
+        self.rng = rng
+        self.expected = []
+        self.reads = 0
+        self.events = 0
+
+    def cycle(self, record, miss, op):
+        """Drive one cycle: record (onu, failed, corr_bits) or None, miss onu or None, op (onu, field, clear) or None."""
+        dut = self.bench.dut
+        model = self.bench.model
+        dut.rec_valid.value = int(record is not None)
+        if record is not None:
+            dut.rec_onu.value, dut.rec_failed.value, dut.rec_corr_bits.value = record[0], int(record[1]), record[2]
+        dut.miss_valid.value = int(miss is not None)
+        if miss is not None:
+            dut.miss_onu.value = miss
+        dut.op_valid.value = int(op is not None)
+        if op is not None:
+            onu, field, clear = op
+            dut.op_onu.value, dut.op_field.value, dut.op_clear.value = onu, field, int(clear)
+            if clear:
+                model.clear(onu, field)
+            else:
+                self.expected.append((onu, field, model.get(onu, field)))
+        if record is not None:
+            model.record(*record)
+            self.events += 1
+        if miss is not None:
+            model.add(miss, FIELD_MISS, 1)
+            self.events += 1
+
+    async def monitor(self):
+        dut = self.bench.dut
+        while True:
+            await self.bench.edge
+            await ReadOnly()
+            if not int(dut.rd_valid.value):
+                continue
+            if not self.expected:
+                self.bench.expect(False, "rd_valid without a read")
+                continue
+            onu, field, want = self.expected.pop(0)
+            got = int(dut.rd_data.value)
+            self.reads += 1
+            self.bench.expect(got == want, f"storm: {FIELD_NAMES[field]}[{onu}] reads {got:#x}, model {want:#x}")
+
+    async def run(self, cycles, pick_record, pick_miss, op_rate, pick_op_onu):
+        rng = self.rng
+        for _ in range(cycles):
+            op = None
+            if rng.random() < op_rate:
+                op = (pick_op_onu(), rng.choice(list(FIELD_NAMES)), rng.random() < 0.3)
+            self.cycle(pick_record(), pick_miss(), op)
+            await self.bench.edge
+        self.cycle(None, None, None)
+
+    async def drain(self):
+        for _ in range(READ_LIMIT):
+            if not self.expected:
+                return
+            await self.bench.edge
+        self.bench.expect(False, f"{len(self.expected)} reads never answered")
+
+
+@cocotb.test()
+async def test_onu_storm(dut):
+    """A miss and a record in every cycle, on one ONU and then spread over rows, with reads and clears meeting them.
+
+    Every read during the storm and every counter after it is compared with an
+    independent count.
+    """
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(SEED * 7919 + 17)
+    storm = Storm(bench, rng)
+    cocotb.start_soon(storm.monitor())
+
+    def corr_bits():
+        return rng.choice((0, 1, 2, 3, rng.randrange(1, CORR_MAX + 1), CORR_MAX))
+
+    def record_on(onu):
+        failed = rng.random() < 0.4
+        return onu, failed, 0 if failed else corr_bits()
+
+    # one ONU on both ports, reads and clears of that ONU back to back
+    hot = 5
+    await storm.run(400, lambda: record_on(hot), lambda: hot, 0.5, lambda: hot)
+
+    # the ONUs of one counter row and its neighbours
+    row_onus = list(range(8, 24))
+    await storm.run(2000, lambda: record_on(rng.choice(row_onus)), lambda: rng.choice(row_onus), 0.3,
+                    lambda: rng.choice(row_onus))
+
+    # misses on consecutive ONUs, records anywhere, ports idle now and then
+    sweep = iter(range(10 ** 6))
+    await storm.run(3000, lambda: record_on(rng.randrange(256)) if rng.random() < 0.9 else None,
+                    lambda: next(sweep) % 256, 0.2, lambda: rng.randrange(256))
+    await storm.drain()
+
+    # every counter after the traffic
+    touched = sum(1 for value in bench.model.value.values() if value)
+    for onu in range(256):
+        for field in FIELD_NAMES:
+            storm.cycle(None, None, (onu, field, False))
+            await bench.edge
+    storm.cycle(None, None, None)
+    await storm.drain()
+    dut._log.info(f"storm: {storm.events} events, {storm.reads} reads compared, {touched} counters not zero")
+    bench.expect(storm.reads >= 3 * 256, f"only {storm.reads} reads compared")
+    bench.expect(touched > 200, f"only {touched} counters counted anything")
     bench.finish()
