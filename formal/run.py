@@ -46,6 +46,9 @@ SMALL_PROGRESS = {
     "IDX_W": 2, "BURST_W": 1,
 }
 
+# four ONUs, two to a counter row
+SMALL_ONUS = {"ONU_W": 2}
+
 GS_FILES = ["common/nh_ram_sp.v", "common/nh_fifo.v", "gs/nh_gs_mux.v", "gs/nh_gs_line.v",
             "gs/nh_gs_accept.v", "gs/nh_gs_table.v", "gs/nh_gs_head.v", "gs/nh_gs_abort.v",
             "gs/nh_gs.v", "sva/nh_gs_sva.sv"]
@@ -151,6 +154,16 @@ PROOFS = [
         top="nh_rg_cnt_fv",
         files=["rg/nh_rg_cnt.v", "sva/nh_rg_sva.sv"],
     ),
+    Proof(
+        name="rg_onu",
+        group="per-ONU counters: every event counted once",
+        top="nh_rg_onu_fv",
+        files=["common/nh_ram_1r1w.v", "rg/nh_rg_cnt.v", "rg/nh_rg_field.v", "rg/nh_rg_onu.v",
+               "sva/nh_rg_sva.sv"],
+        defs=SMALL_ONUS,
+        engine="smtbmc yices",
+        depth=8,
+    ),
 ]
 
 
@@ -188,6 +201,18 @@ FAULTS = [
         file="rg/nh_rg_cnt.v",
         old="count_q <= {31'd0, count_en};",
         new="count_q <= 32'd0;",
+    ),
+    Fault(
+        proof="rg_onu",
+        file="rg/nh_rg_field.v",
+        old="wire from_s3_at_s1 = valid_s3 && (row_s3 == row_s1);",
+        new="wire from_s3_at_s1 = 1'b0;",
+    ),
+    Fault(
+        proof="rg_onu",
+        file="rg/nh_rg_field.v",
+        old="zero_s2 <= (zero_q[onu_s1] && !event_hits_s1) || clear_hits_s1;",
+        new="zero_s2 <= zero_q[onu_s1] || clear_hits_s1;",
     ),
     Fault(
         proof="ro_flow",
