@@ -247,6 +247,77 @@ The code table counts uses per slot from ``gs_ct_acquire_*`` (acceptance) and
 ``gs_ct_release_*`` (last record). An open in the same cycle as an acquire of
 the slot is refused.
 
+Per-ONU counters
+----------------
+
+The statistics must take a record and a miss in every cycle without limit,
+with APB reads and clears in between, so the per-ONU counters have no queue.
+Each of ``ONU_CORR``, ``ONU_FAILED`` and ``ONU_MISS`` has its own engine
+(``nh_rg_field``), and a record feeds the corrected-bit or the failed engine
+while a miss feeds the miss engine. Every engine therefore sees at most one
+event per cycle, and a record and a miss never compete for a port.
+
+An engine keeps its 256 counters eight to a row, in a ``nh_ram_1r1w`` of 32
+rows by 256 bits. That maps to six ``fakeregfile_32x46`` macros. An event is a
+read-modify-write of its row in three stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - ``s0``
+     - The event register (``nh_rg_onu``) drives the RAM read of the row.
+   * - ``s1``
+     - The row comes back. If the row written in the previous cycle (held in
+       ``s3``) is the same row, it replaces the RAM data, and the lane of the
+       event is selected. The zero flag of the ONU and the forwarding
+       selects for ``s2`` are registered here.
+   * - ``s2``
+     - The old count is 0 if the zero flag is set, the previous event's result
+       if that event was for the same ONU, and the selected lane otherwise.
+       The saturating add and the row write follow in the same cycle.
+   * - ``s3``
+     - The written row, its address and the new count are held for
+       forwarding.
+
+The RAM read of an event misses the writes of the two events ahead of it.
+The one two ahead is in ``s3`` while the event is in ``s1``, and the one
+directly ahead is in ``s3`` while the event is in ``s2``, so one register set
+covers both. A whole row is forwarded, not only the lane, because the write of
+``s2`` carries all eight lanes and must not put back a stale neighbour. The
+lane select, the zero flag look-up and the forwarding compares sit in ``s1``,
+so the ``s2`` path holds one 32-bit add between registers and the RAM write
+data.
+
+APB needs a read port of its own, because the event port may be busy in every
+cycle. A second RAM with the same writes serves the reads. A read of row ``r``
+in cycle ``t`` misses the write at the end of ``t``, which ``s3`` holds in the
+next cycle and forwards in the same way. A clear writes nothing. It sets the
+ONU's zero flag, one of 256 per engine, and the flag makes both the next event
+and every read treat the count as 0. The event clears the flag when it writes.
+A clear and the write of an event of the same ONU in one cycle leave the flag
+set, so the clear takes that event too. Reset sets every flag, so the RAMs are
+not swept after reset and hold no meaningful data until an event is written.
+
+``nh_rg_onu`` delays every APB operation by two cycles before it reaches the
+engines. An event that reaches the block in cycle ``m`` writes in cycle
+``m + 3``, and a clear accepted in cycle ``a`` sets its flag at the end of
+cycle ``a + 2``. A
+clear therefore takes the events before ``a`` and not those of ``a``, which is
+the order of the global counters. A read accepted in cycle ``a`` reads the RAM
+in ``a + 2`` and returns the count with every event before ``a``. The answer
+leaves the engine two cycles later and ``pready`` follows, so a per-ONU read
+has five wait states.
+
+The price of full rate is storage. Two copies of three engines take 36
+``fakeregfile_32x46`` macros and 768 zero flags. A single-port RAM with one
+word per ONU would fit in one ``fakeram7_256x256``, but it gives only one
+read-modify-write every two cycles. Synthesis of the registers unit at
+``ZMAX=64`` (``make syn-unit-nh_rg-64``) gives 8,885 µm² including the
+macros, of which the three engines' logic is 2,435 µm², and a worst setup
+slack of 1,149 ps at the slow corner on a path into the histogram.
+
 Ingest write path
 -----------------
 

@@ -8,7 +8,8 @@ R4), and a review of the decoder's shorter slot turnaround, a scheduler
 test and the decoder unit tests added D1 to D4. Moving the scheduler's grants
 one boundary ahead, so that it can announce a codeword's last iteration, added
 S1 to S4, and a test of a code slot open against a grant added C1. Tests written to
-close coverage gaps added C2. The table keeps each failing case, its severity, the fix that is now in
+close coverage gaps added C2, and moving the per-ONU counters to full rate
+added P1. The table keeps each failing case, its severity, the fix that is now in
 the design, and the test or run that covers it. The status column says whether
 that test or run exists and passes in this tree, as run with the make target
 named in the README.
@@ -270,3 +271,17 @@ named in the README.
      - ``test_tag_reuse_after_delivery``; ``test_abort_after_delivery`` for
        the count
      - both fail (listed)
+   * - P1
+     - A miss on every word pushes one per-ONU counter update per cycle, and a
+       record in the same cycle adds a second, while the single-port counter
+       RAM applies one read-modify-write every two cycles. With 64 one-word
+       windows that miss on consecutive words, the queue of 16 overflows and
+       ``ONU_MISS`` falls short.
+     - High
+     - No queue. Each counter has its own engine, a three-stage
+       read-modify-write at one event per cycle in a two-port RAM, with the
+       last written row forwarded. APB reads use a second copy of the RAM and a
+       clear sets a zero flag, so APB never takes a cycle from the events.
+     - ``test_miss_storm_counters``, ``test_onu_storm`` of the per-ONU unit
+       testbench, the proof ``rg_onu`` and the checker's ``exactly_once``
+     - passes

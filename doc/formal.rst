@@ -25,6 +25,18 @@ description promise about the unit's inputs. Every assumption carries its
 reason in a comment next to it. Reset is asserted in the first cycle only,
 and registers without reset start from any value.
 
+The per-ONU counter proof is the exception to this form. Its property
+compares every read with a model of all counters, and the bound checker's
+model holds 768 counters of 32 bits. The proof wrapper therefore keeps its
+own model of the same rules at the proof's size and states the property as an
+immediate ``assert`` of one expression (``exactly_once``), while the checker
+states it as the concurrent ``exactly_once`` for Verilator. The wrapper also
+asserts two invariants on the engines' state through hierarchical names, which
+k-induction needs: the stored counts with the events and clears still in the
+pipelines replayed onto them equal the model (``stored_is_model``), and the
+read copy agrees with the event copy wherever the zero flag is clear
+(``read_copy_agrees``).
+
 Sizes are cut in the shared constants. ``formal/run.py`` writes a copy of
 ``nh_defs.vh`` with the proof's values under ``build/formal`` and puts it
 first on the include path, so every module of a proof sees the same small
@@ -73,6 +85,13 @@ Proofs
      - A counter starts at zero, steps by one per event, holds at
        0xFFFFFFFF, and a clearing write leaves it at the event of that cycle.
      - abc pdr, unbounded
+   * - ``rg_onu``
+     - ``nh_rg_onu``, 4 ONUs two to a row, 3-bit counters
+     - A read returns the model's count of its field and ONU as it stood when
+       the read was accepted, where the model counts every record and miss
+       once, saturates, and takes a clear before the events of its cycle.
+       Events, reads and clears are free in every cycle.
+     - smtbmc k-induction, depth 8, unbounded
    * - ``ro_flow``
      - ``nh_ro``, 4 tags, 4 descriptors, 4 pages
      - Records of a burst leave in index order from 0, none after the one
@@ -132,6 +151,9 @@ Assumptions
        correlator and overflow events are free.
    * - ``rg_count``
      - None.
+   * - ``rg_onu``
+     - No unmapped field (3) is accessed. Corrected-bit counts stay below 16,
+       because any count of 8 or more saturates a 3-bit counter in one step.
    * - ``ro_flow``, ``ro_reach``, ``ro_progress``
      - Each tag has a codeword count of at least one, taken in the reset
        cycle and kept, which the table read returns one cycle later. Codewords of a burst are
@@ -176,6 +198,15 @@ are never switches in the product.
      - ``nh_rg_cnt.v``
      - The event of a clearing write is lost
      - ``count_cleared``
+   * - ``rg_onu``
+     - ``nh_rg_field.v``
+     - The row written two events ahead is not forwarded to the row read
+     - ``stored_is_model``
+   * - ``rg_onu``
+     - ``nh_rg_field.v``
+     - The zero flag of an ONU is not seen as cleared by the write of the
+       event just ahead
+     - ``stored_is_model``
    * - ``ro_flow``
      - ``nh_ro.v``
      - A new descriptor is never blocked behind its predecessor
@@ -196,8 +227,13 @@ No fault was planted in the saturation of ``nh_rg_cnt``, because the counter
 saturates only after 2^32 events, which no search reaches. The unbounded
 proof covers that state all the same.
 
+Both ``rg_onu`` faults are caught first by the invariant ``stored_is_model``,
+which checks every cycle, before a read makes ``exactly_once`` fail. The
+per-ONU counters are proved with 3-bit counters, two to a row, where the
+product has 32-bit counters eight to a row. Saturation at 32 bits is covered
+by the unit testbench.
+
 The proofs do not cover ingest's cut and assembly engines, the correlator,
-the decoder, the scheduler, the code table or the per-ONU counters of the
-register unit. The payload beat count of a packet is not checked by a proof,
+the decoder, the scheduler or the code table. The payload beat count of a packet is not checked by a proof,
 only that a record opens every packet and an aborted record is a packet
 alone.

@@ -557,10 +557,8 @@ Register map
 
 All registers are 32 bits wide. Reserved bits read as 0 and ignore writes.
 Reads take at least one wait state and writes none, except writes to the code
-table window and to the per-ONU counters. A per-ONU counter is a read-modify-write
-of a RAM, so its reads and writes wait while an update is in progress, and every
-per-ONU access waits during the 256 cycles after reset in which the RAM is
-cleared. ``pslverr`` is set for an unmapped address, a write to a
+table window. A read of a per-ONU counter takes exactly five wait states,
+whatever the traffic. ``pslverr`` is set for an unmapped address, a write to a
 read-only register, a write of a value out of range, and a refused code table
 command. A refused write changes nothing. Writing a counter clears it to 0,
 whatever the data.
@@ -758,11 +756,29 @@ is not zero, and a status bit is set by its event whether or not it is enabled.
 
 Range checks on writes look at the register's field bits only:
 ``SC_FLOOR``, ``SC_CAP`` and ``SC_QUANTUM`` refuse a value whose bits 5:0 are
-0. A W1C write that meets the event of the same bit leaves the bit set. The
-per-ONU counters take one update every two cycles, with a queue of 16, which is
-far above the record rate.
+0. A W1C write that meets the event of the same bit leaves the bit set.
 ``FRAME_NEXT`` and the profile shadows accept any value, because a profile is
 checked when a grant uses it.
+
+Every counter counts every event at any rate the ports can produce. The
+per-ONU counters take a record and a miss in every cycle, on the same ONU or on
+different ones, without limit and while APB reads and clears them. A record
+reaches ``HIST`` and its ONU's ``ONU_CORR`` or ``ONU_FAILED`` in the cycle after
+its record beat leaves the output, and a miss reaches its ONU's ``ONU_MISS`` in
+the same cycle as ``CNT_MISS``. A converged record adds its corrected-bit
+count to ``ONU_CORR``, so a record with no corrected bits leaves it unchanged,
+and a failed record adds one to ``ONU_FAILED``. Aborted records count nowhere.
+
+A counter read returns the count as it stood at the start of the first access
+cycle of the read (the cycle after setup). It includes every event that
+reached the counter before that cycle and none from that cycle on, although
+``pready`` comes later. A clearing write takes effect in the cycle in which it
+completes (``pready`` high). Events that reached the counter before that cycle
+are wiped, and an event of that cycle or later is counted after the clear. For
+example, if ``ONU_MISS`` of ONU 9 is cleared in cycle 100 and misses of ONU 9
+reach it in cycles 99, 100, 101 and 102, then a read whose first access cycle
+is 102 returns 2. Global, histogram and per-ONU counters follow the same
+rules.
 
 The scheduler registers are not checked against each other. With ``SC_CAP``
 below ``SC_FLOOR`` the floor wins, so a codeword that does not converge stops
@@ -839,7 +855,11 @@ Where two requests meet on one resource, the outcome is as follows.
      - The write arms the load for the next frame start
    * - Counter clear and a counter event in the same cycle
      - The clear applies first and the event is then counted, so the counter
-       reads 1. The same holds for a per-ONU counter and its update.
+       reads 1. The same holds for a per-ONU counter and its event.
+   * - Counter read and a counter event in its first access cycle
+     - The read returns the count without that event
+   * - Record and miss of the same ONU in the same cycle
+     - Both are counted
    * - Two grants with the same start position
      - The second is rejected while the first has not opened
 
