@@ -9,9 +9,6 @@ KNOWN_ISSUES = {
                              "command follows the stop decision. nh_sc announces the last iteration of a codeword "
                              "that runs to the floor, the cap or a refused grant, so at the top level this "
                              "turnaround remains for converged codewords and forced stops",
-    "test_miss_storm_counters": "64 one-word windows that miss on consecutive words at full rate push per-ONU "
-                                "counter updates faster than the queue of 16 drains (one every two cycles), so "
-                                "updates are dropped and the bound checker's no_update_lost fires",
     "test_abort_after_delivery": "a collision in the padding of a burst whose codewords were all delivered is not "
                                  "counted in CNT_COLLISION (5 of 8 collisions counted at seed 1)",
     "test_tag_reuse_after_delivery": "reorder releases a burst table entry that is not allocated (bound checker "

@@ -786,10 +786,9 @@ async def test_pslverr(dut):
                                   f"reset ended at {ready}")
     expect(first["onu"].rdata == 0, f"ONU_FAILED(9) reads {first['onu'].rdata} after reset")
 
-    # The per-ONU RAM is cleared during the 256 cycles after reset, so the read
-    # waits for it. We allow a few cycles for where that count starts.
-    expect(first["onu"].cycle >= ready + 250, f"per-ONU read in the first cycles after reset completed "
-                                              f"at cycle {first['onu'].cycle}, reset ended at {ready}")
+    # A per-ONU read takes five wait states, also right after reset.
+    expect(first["onu"].waits == 5, f"per-ONU read in the first cycles after reset took "
+                                    f"{first['onu'].waits} wait states, expected 5")
     resets = {rm.SC_FLOOR: 8, rm.CNT_CT_REFUSED: 1, rm.IRQ_STATUS: rm.IRQ_CT_REFUSED, rm.CT_STATUS: 0,
               rm.FRAME_NEXT: 0, rm.IRQ_ENABLE: 0, rm.SC_CAP: 16, rm.prf_delim_lo(6): 0}
     for addr, want in resets.items():
