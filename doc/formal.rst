@@ -4,8 +4,9 @@ Formal proofs
 SymbiYosys proves the properties that simulation is least likely to break by
 chance: the order in which ingest offers codewords and reorder delivers them,
 the single owner of every slot, descriptor, page and burst table entry, that
-no codeword is lost or delivered twice, and that a complete codeword is
-delivered within a bound. ``make formal`` runs every proof and fails on any
+no codeword is lost or delivered twice, that every statistics event is
+counted exactly once, and that a complete codeword is delivered within a
+bound. ``make formal`` runs every proof and fails on any
 proof that does not pass, including an undecided or timed-out one.
 
 How a proof is built
@@ -230,8 +231,9 @@ proof covers that state all the same.
 Both ``rg_onu`` faults are caught first by the invariant ``stored_is_model``,
 which checks every cycle, before a read makes ``exactly_once`` fail. The
 per-ONU counters are proved with 3-bit counters, two to a row, where the
-product has 32-bit counters eight to a row. Saturation at 32 bits is covered
-by the unit testbench.
+product has 32-bit counters eight to a row. The unit testbench saturates
+``ONU_CORR`` at 32 bits, while ``ONU_FAILED`` and ``ONU_MISS`` saturate only
+in the proof, because they count by one.
 
 The proofs do not cover ingest's cut and assembly engines, the correlator,
 the decoder, the scheduler or the code table. The payload beat count of a packet is not checked by a proof,
