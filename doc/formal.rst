@@ -4,8 +4,9 @@ Formal proofs
 SymbiYosys proves the properties that simulation is least likely to break by
 chance: the order in which ingest offers codewords and reorder delivers them,
 the single owner of every slot, descriptor, page and burst table entry, that
-no codeword is lost or delivered twice, and that a complete codeword is
-delivered within a bound. ``make formal`` runs every proof and fails on any
+no codeword is lost or delivered twice, that every statistics event is
+counted exactly once, and that a complete codeword is delivered within a
+bound. ``make formal`` runs every proof and fails on any
 proof that does not pass, including an undecided or timed-out one.
 
 How a proof is built
@@ -24,6 +25,18 @@ states, as ``assume``, what the interface specification and design
 description promise about the unit's inputs. Every assumption carries its
 reason in a comment next to it. Reset is asserted in the first cycle only,
 and registers without reset start from any value.
+
+The per-ONU counter proof is the exception to this form. Its property
+compares every read with a model of all counters, and the bound checker's
+model holds 768 counters of 32 bits. The proof wrapper therefore keeps its
+own model of the same rules at the proof's size and states the property as an
+immediate ``assert`` of one expression (``exactly_once``), while the checker
+states it as the concurrent ``exactly_once`` for Verilator. The wrapper also
+asserts two invariants on the engines' state through hierarchical names, which
+k-induction needs: the stored counts with the events and clears still in the
+pipelines replayed onto them equal the model (``stored_is_model``), and the
+read copy agrees with the event copy wherever the zero flag is clear
+(``read_copy_agrees``).
 
 Sizes are cut in the shared constants. ``formal/run.py`` writes a copy of
 ``nh_defs.vh`` with the proof's values under ``build/formal`` and puts it
@@ -79,6 +92,13 @@ Proofs
      - A counter starts at zero, steps by one per event, holds at
        0xFFFFFFFF, and a clearing write leaves it at the event of that cycle.
      - abc pdr, unbounded
+   * - ``rg_onu``
+     - ``nh_rg_onu``, 4 ONUs two to a row, 3-bit counters
+     - A read returns the model's count of its field and ONU as it stood when
+       the read was accepted, where the model counts every record and miss
+       once, saturates, and takes a clear before the events of its cycle.
+       Events, reads and clears are free in every cycle.
+     - smtbmc k-induction, depth 8, unbounded
    * - ``ro_flow``
      - ``nh_ro``, 4 tags, 4 descriptors, 4 pages
      - Records of a burst leave in index order from 0, none after the one
@@ -156,6 +176,9 @@ Assumptions
        holds. Grants, profiles and code slots are free.
    * - ``rg_count``
      - None.
+   * - ``rg_onu``
+     - No unmapped field (3) is accessed. Corrected-bit counts stay below 16,
+       because any count of 8 or more saturates a 3-bit counter in one step.
    * - ``ro_flow``, ``ro_reach``, ``ro_progress``
      - Each tag has a codeword count of at least one, taken in the reset
        cycle and kept, which the table read returns one cycle later. Codewords of a burst are
@@ -204,6 +227,15 @@ are never switches in the product.
      - ``nh_rg_cnt.v``
      - The event of a clearing write is lost
      - ``count_cleared``
+   * - ``rg_onu``
+     - ``nh_rg_field.v``
+     - The row written two events ahead is not forwarded to the row read
+     - ``stored_is_model``
+   * - ``rg_onu``
+     - ``nh_rg_field.v``
+     - The zero flag of an ONU is not seen as cleared by the write of the
+       event just ahead
+     - ``stored_is_model``
    * - ``ro_flow``
      - ``nh_ro.v``
      - A new descriptor is never blocked behind its predecessor
@@ -224,8 +256,14 @@ No fault was planted in the saturation of ``nh_rg_cnt``, because the counter
 saturates only after 2^32 events, which no search reaches. The unbounded
 proof covers that state all the same.
 
+Both ``rg_onu`` faults are caught first by the invariant ``stored_is_model``,
+which checks every cycle, before a read makes ``exactly_once`` fail. The
+per-ONU counters are proved with 3-bit counters, two to a row, where the
+product has 32-bit counters eight to a row. The unit testbench saturates
+``ONU_CORR`` at 32 bits, while ``ONU_FAILED`` and ``ONU_MISS`` saturate only
+in the proof, because they count by one.
+
 The proofs do not cover ingest's cut and assembly engines, the correlator,
-the decoder, the scheduler, the code table or the per-ONU counters of the
-register unit. The payload beat count of a packet is not checked by a proof,
+the decoder, the scheduler or the code table. The payload beat count of a packet is not checked by a proof,
 only that a record opens every packet and an aborted record is a packet
 alone.
