@@ -297,18 +297,22 @@ module nh_gs_table #(
 
   wire [BT_DEPTH-1:0] alloc_next = (table_alloc & ~table_freed) | commit_hot;
 
-  // entries in use, counted in groups of eight
+  // entries in use
+  // The count follows the entries freed this cycle, which come from flops,
+  // and takes the commit as a late carry, because a count of alloc_next would
+  // put the grant port's acceptance in front of a 128-bit popcount.
   reg [GROUP_W:0] group_count[0:GROUPS-1];
-  reg [BTCNT_W-1:0] entries_next;
+  reg [BTCNT_W-1:0] freed_count;
+  wire [BTCNT_W-1:0] entries_next = table_entries - freed_count + {{(BTCNT_W - 1) {1'b0}}, commit_valid};
 
   always @* begin
-    entries_next = {BTCNT_W{1'b0}};
+    freed_count = {BTCNT_W{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       group_count[g] = {(GROUP_W + 1) {1'b0}};
       for (b = 0; b < (1 << GROUP_W); b = b + 1) begin
-        group_count[g] = group_count[g] + {{GROUP_W{1'b0}}, alloc_next[g*(1<<GROUP_W)+b]};
+        group_count[g] = group_count[g] + {{GROUP_W{1'b0}}, table_freed[g*(1<<GROUP_W)+b]};
       end
-      entries_next = entries_next + {{(BTCNT_W - GROUP_W - 1) {1'b0}}, group_count[g]};
+      freed_count = freed_count + {{(BTCNT_W - GROUP_W - 1) {1'b0}}, group_count[g]};
     end
   end
 
