@@ -5,8 +5,10 @@ SymbiYosys proves the properties that simulation is least likely to break by
 chance: the order in which ingest offers codewords and reorder delivers them,
 the single owner of every slot, descriptor, page and burst table entry, that
 no codeword is lost or delivered twice, and that a complete codeword is
-delivered within a bound. ``make formal`` runs every proof and fails on any
-proof that does not pass, including an undecided or timed-out one.
+delivered within a bound. The decoder's slot control and message memory,
+the iteration scheduler and the code table have proofs of their own, described
+below. ``make formal`` runs every proof and fails on any proof that does not
+pass, including an undecided or timed-out one.
 
 How a proof is built
 --------------------
@@ -32,7 +34,9 @@ table or pool. Pure data paths (the page memory, the burst snapshot RAM) and
 the sequencer's line counters and head queue are cut to free values, which
 only widens what the rest of the unit can see. The other checkers in
 ``rtl/sva`` are written for the full size and are left out of the proofs with
-``ifndef FORMAL``.
+``ifndef FORMAL``. Data that no property reads (posteriors, messages, code
+table rows) is removed by Yosys before the proof, so the decoder proof sees
+only the control of the slots and the row pipeline.
 
 Proofs
 ------
@@ -68,6 +72,41 @@ Proofs
        ingest, and a commit, an abort and a returned code slot use in the
        sequencer.
      - smtbmc cover, 12 and 40 cycles
+   * - ``dc_ctl``
+     - ``nh_dc_ctl`` and ``nh_dc_msg`` wired as in ``nh_dc``, ``ZMAX=16``,
+       8 block columns, 4 tags
+     - No message bank gets a read and a write in one cycle, and every
+       request reaches its own bank in the next. A load writes no column of a
+       slot while a row of the slot's previous codeword (a rotate-back row, or
+       a row issued before the load landed) is between pre-stage p1 and its
+       write back. Every push to unload belongs to a load, the oldest of its
+       slot, with that load's descriptor, and a load lands only on a slot
+       whose previous codeword was pushed or has its push due. A slot's
+       boundaries are at least four cycles apart.
+     - smtbmc bitwuzla, bounded to 30 cycles
+   * - ``sc_rules``
+     - ``nh_sc``, ``ZMAX=16``, 4 tags, 4 ONUs
+     - Every property of the scheduler's checker (below): admission, the
+       answer to each boundary, floor, cap, announced last iterations, the
+       pool between zero and its maximum, forced stops, and no extra
+       iteration at or above the soft mark.
+     - smtbmc bitwuzla, bounded to 24 cycles
+   * - ``ct_uses``
+     - ``nh_ct``, ``ZMAX=16``
+     - No open and no row write of a code slot while a burst holds a use of
+       it, whether seen at the APB answer or at the row RAM's write port. The
+       geometry of a valid slot does not change, a used slot is valid, and
+       the use count never goes below zero or past the burst table size.
+     - smtbmc, bounded to 30 cycles
+   * - ``dc_reach``, ``sc_reach``, ``ct_reach``
+     - as above
+     - Covers: a message bank write, a stop pushed while a load writes and a
+       second load of a slot in the decoder, an extra iteration granted, an
+       announced last iteration, a slot marked at high water and a stop below
+       the floor in the scheduler, and a valid code slot in use, a refused
+       access and a row write in the code table.
+     - smtbmc cover, 30, 16 and 16 cycles (bitwuzla for the decoder and
+       the scheduler)
    * - ``rg_count``
      - ``nh_rg_cnt`` (every global and histogram counter)
      - A counter starts at zero, steps by one per event, holds at
@@ -114,6 +153,99 @@ in number. The bound is 9 cycles in ``ro_progress`` and 1,697 at ``ZMAX=64``
 with the full pool, where the simulations check it. ``ro_progress`` keeps only
 this property, which lets it reach 30 cycles.
 
+Decoder control
+---------------
+
+The decoder proof takes the slot control and the message memory, the two
+parts of the decoder that decide who owns a slot and a bank, and leaves out
+the column slices, the check-node groups, load and unload. Their outputs into
+the control (load writes and completions, unload state, row enables, check
+results) are free inputs under the assumptions listed below. We track each
+row from pre-stage p1 to stage 4 with its slot and the generation of its
+codeword, which steps at every load of the slot. A rotate-back row always
+belongs to the previous codeword, because it is issued after the stop. A
+load write that meets such a row would corrupt the old codeword's unload or
+the new codeword's channel values.
+
+The depth covers one codeword per slot from load to its first boundary and
+stop (about 26 cycles at the shortest code of 4 rows), the push to unload and
+the next load of the slot. It does not reach an announced last iteration,
+which ends one iteration later (about 45 cycles), so the push with settle
+time 3 and a load that lands while a push is due are checked only in
+simulation, where the same checker is bound into every ``nh_dc_ctl`` and
+``nh_dc_msg``. Induction was not tried on this proof.
+
+Scheduler on its ports
+----------------------
+
+The scheduler's checker does not read its decision terms (``high_water``,
+``bnd_grant``, ``soft_ok_q``, ``drr_win`` and the like). It keeps a shadow of
+every decoder slot from the ports: the tag and ONU of its codeword, whether
+its burst was aborted or the ingest level reached the high-water mark since
+the load, whether it has asked for a grant, and whether it holds an iteration
+granted ahead. A grant is seen at the ports as a decision that continues, is
+not announced as the last, and follows a boundary at which the next iteration
+is past the floor. The rules are then checked against the pool level
+(``sc_rg_pool_level``) and the registers, as in this table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Checked as
+   * - The pool never goes below zero
+     - A grant needs a pool of at least 16 (one iteration) at the boundary.
+       The pool falls by no more than 16 in a cycle with a grant, and
+       otherwise only to a lowered maximum.
+   * - The pool never passes its maximum
+     - The level is at most the maximum of the cycle before.
+   * - No codeword stops below the floor unless it converged or was marked
+       at high water
+     - A decision after a boundary below the floor that was not clean
+       continues, unless the slot's burst was aborted or the ingest level
+       reached ``rg_sc_high_mark`` at some cycle since its load. Every new
+       mark follows a cycle in which the level was at the mark.
+   * - No extra iteration at or above the soft mark
+     - A grant follows a cycle in which the ingest level was under
+       ``rg_sc_soft_mark``, the level that the grant decision reads.
+   * - A refused grant is announced
+     - A codeword past the floor that continues on an iteration granted
+       before is announced as the last when the pool, the soft mark or the
+       cap refuse the next one. An announcement needs one of those refusals,
+       or another ONU asking at the same time, which is the only way the
+       deficit round robin refuses.
+
+The high-water excuse is wider than the design's own rule, which also counts
+the slots about to free an ingest slot, so the floor property does not check
+which slot is marked or when. The round robin is not checked beyond the rule
+that it refuses only when another ONU asks. The mark and grant-ahead flags of
+each slot (``slot_marked_q``, ``slot_ahead_q``) are read only to check that a
+marked slot stops and that both flags rise only as the rules allow.
+
+Code table
+----------
+
+The code table proof makes the outcome of the commit checks a free value, so
+a commit can pass or fail at any time. The checker counts the
+uses of each code slot from the grant sequencer's acquire and release ports.
+An open or a row write is applied one cycle before its answer, so the checker
+compares an accepted open or write-row command with the count of that cycle,
+and a use taken in the same cycle counts as held. The row RAM's write port is
+checked as well, because a write that is applied but answered with an error
+would not show at the APB.
+
+Why these proofs are bounded
+----------------------------
+
+Each of the three was first run unbounded. abc pdr had not finished
+``sc_rules`` or ``ct_uses`` after 600 seconds. k-induction at depth 12 did
+not close either: it returned induction traces for ``floor_continues`` in the
+scheduler and ``a_ct_row_write_only_unused`` in the code table, starting from
+states that the bounded runs never reach and that would need helper
+invariants to exclude. Induction was not tried on the decoder proof. The
+depths were then chosen so that each run finishes in a few minutes on one
+core.
+
 Assumptions
 -----------
 
@@ -130,6 +262,38 @@ Assumptions
    * - ``gs_table``, ``gs_uses``, ``gs_reach``
      - Reorder releases only an allocated tag. Grants, profiles, code slots,
        correlator and overflow events are free.
+   * - ``dc_ctl``, ``dc_reach``
+     - The scheduler loads only a slot offered in the cycle before, at most
+       every second cycle (``sc_rules`` proves both), answers every boundary
+       in the next cycle with the boundary's slot and only then, and never
+       announces a stop as the last iteration (``sc_rules``). A committed
+       code has 4 to 12 rows (the code table's commit check). The load unit
+       reports each load done once, writes only while a load of the slot
+       runs, writes nothing to a slot whose push is due, and writes a column
+       only after unload has read it, which unload does no earlier than the
+       settle time given with the push. The decoder checker asserts the last
+       two in simulation (``load_after_queued_unload``,
+       ``load_behind_unload``, ``unload_reads_settled_columns``). Unload's
+       queue state, the check results and the row enables are free.
+   * - ``sc_rules``, ``sc_reach``
+     - The decoder offers only a slot that does not decode, whose burst was
+       aborted, or that is stopped or announced in that cycle. It reports a
+       boundary only for a decoding slot that is not aborted (seen one cycle
+       late, as the decoder does), never in the cycle of the slot's load,
+       and a slot's boundaries at least four cycles apart (``dc_ctl`` proves
+       the spacing). Reorder hands out descriptors and pages only to the
+       scheduler's allocation, so what it offered in the decision cycle is
+       still there for the command. This follows from ``nh_ro`` and is not
+       checked by an assertion. Ingest, the registers, the aborted map and
+       the iteration counts are free.
+   * - ``ct_uses``, ``ct_reach``
+     - The register unit waits for each answer before the next request, the
+       grant sequencer takes a use of a valid slot only, holds at most one
+       per burst table entry (128) and gives back only a use it holds. The
+       code table checker asserts the first two and the last in simulation
+       (``a_ct_one_request``, ``a_ct_acquire_valid_slot``,
+       ``a_ct_use_no_underflow``), and ``gs_uses`` proves the count per
+       entry.
    * - ``rg_count``
      - None.
    * - ``ro_flow``, ``ro_reach``, ``ro_progress``
@@ -188,6 +352,58 @@ are never switches in the product.
      - ``nh_ro.v``
      - Delivery never selects a descriptor
      - ``delivery_progress``
+   * - ``dc_ctl``
+     - ``nh_dc_ctl.v``
+     - Stage 4 names the slot of the message read
+     - ``message_bank_one_access``
+   * - ``dc_ctl``
+     - ``nh_dc_msg.v``
+     - A write goes to the bank of the read
+     - ``message_requests_reach_banks``
+   * - ``dc_ctl``
+     - ``nh_dc_ctl.v``
+     - The settle time after a stop is 2 cycles instead of 5
+     - ``load_apart_from_old_rows``
+   * - ``dc_ctl``
+     - ``nh_dc_ctl.v``
+     - An aborted slot stays running after its push
+     - ``unload_once_per_load``
+   * - ``dc_ctl``
+     - ``nh_dc_ctl.v``
+     - A running slot is offered for a load
+     - ``load_after_push``
+   * - ``dc_ctl``
+     - ``nh_dc_ctl.v``
+     - The boundary names slot 0 or 1 only
+     - ``boundaries_four_apart``
+   * - ``sc_rules``
+     - ``nh_sc.v``
+     - An extra iteration is granted from an empty pool
+     - ``pool_never_below_zero``
+   * - ``sc_rules``
+     - ``nh_sc.v``
+     - The pool does not saturate at its maximum
+     - ``pool_within_maximum``
+   * - ``sc_rules``
+     - ``nh_sc.v``
+     - High water is seen one below the mark
+     - ``floor_continues``
+   * - ``sc_rules``
+     - ``nh_sc.v``
+     - Grants are allowed at the soft mark
+     - ``extra_under_soft_mark``
+   * - ``ct_uses``
+     - ``nh_ct.v``
+     - An open ignores the use count
+     - ``a_ct_open_only_unused``
+   * - ``ct_uses``
+     - ``nh_ct.v``
+     - A row write is applied to a slot that is not open
+     - ``a_ct_row_write_only_unused``
+   * - ``ct_uses``
+     - ``nh_ct.v``
+     - A commit leaves the slot open
+     - ``a_ct_row_answer_only_unused``
 
 Not covered
 -----------
@@ -197,7 +413,9 @@ saturates only after 2^32 events, which no search reaches. The unbounded
 proof covers that state all the same.
 
 The proofs do not cover ingest's cut and assembly engines, the correlator,
-the decoder, the scheduler, the code table or the per-ONU counters of the
-register unit. The payload beat count of a packet is not checked by a proof,
+the decoder's column slices, check-node groups, load and unload, or the
+per-ONU counters of the register unit. That every load is eventually pushed
+to unload is a liveness property and is not proved, only that no push is
+lost or doubled while a slot is reused. The payload beat count of a packet is not checked by a proof,
 only that a record opens every packet and an aborted record is a packet
 alone.

@@ -58,6 +58,23 @@ RO_FILES = ["common/nh_ram_sp.v", "common/nh_ram_1r1w.v", "common/nh_fifo.v", "r
             "ro/nh_ro_age.v", "ro/nh_ro_pages.v", "ro/nh_ro_abort.v", "ro/nh_ro_feed.v",
             "ro/nh_ro_out.v", "ro/nh_ro.v", "sva/nh_ro_sva.sv"]
 
+DC_FILES = ["macros/fakeram7_64x256.v", "common/nh_ram_sp.v", "dc/nh_dc_msg.v", "dc/nh_dc_ctl.v",
+            "sva/nh_dc_sva.sv"]
+# eight block columns, so the column masks stay small
+SMALL_DECODER = {"BT_DEPTH": 4, "TAG_W": 2, "NB_MAX": 8, "COL_W": 3}
+
+# The outcome of the commit checks becomes a free value, so a commit may pass
+# or fail at any time. That only widens what the use counts and slot states
+# can see. The design is flattened when it is read, so the cut names the wire
+# inside the top.
+CT_CUTS = ["nh_ct_fv/w:*commit_ok_s1"]
+
+SC_FILES = ["sc/nh_sc_drr.v", "sc/nh_sc.v", "sva/nh_sc_sva.sv"]
+# four tags and four ONUs, so that every decoder slot can hold its own
+SMALL_SCHEDULER = {"BT_DEPTH": 4, "TAG_W": 2, "ONU_W": 2}
+
+CT_FILES = ["macros/fakeregfile_32x46.v", "common/nh_ram_1r1w.v", "ct/nh_ct_rot.v", "ct/nh_ct.v", "sva/nh_ct_sva.sv"]
+
 PROOFS = [
     # longest first, so that two jobs finish together
     Proof(
@@ -146,6 +163,74 @@ PROOFS = [
         files=["ig/nh_ig_slots.v", "sva/nh_ig_sva.sv"],
     ),
     Proof(
+        name="dc_ctl",
+        group="decoder: message banks, reload, one unload per load",
+        top="nh_dc_ctl_fv",
+        files=DC_FILES,
+        defs=SMALL_DECODER,
+        zmax=16,
+        engine="smtbmc bitwuzla",
+        mode="bmc",
+        depth=30,
+        timeout=900,
+    ),
+    Proof(
+        name="dc_reach",
+        group="decoder: the assumptions leave room for traffic",
+        top="nh_dc_ctl_fv",
+        files=DC_FILES,
+        defs=SMALL_DECODER,
+        zmax=16,
+        engine="smtbmc bitwuzla",
+        mode="cover",
+        depth=30,
+        timeout=900,
+    ),
+    Proof(
+        name="ct_uses",
+        group="code table: no open or row write of a slot in use",
+        top="nh_ct_fv",
+        files=CT_FILES,
+        zmax=16,
+        engine="smtbmc yices",
+        mode="bmc",
+        depth=30,
+        cuts=CT_CUTS,
+    ),
+    Proof(
+        name="sc_rules",
+        group="scheduler: pool, floor, soft mark, decisions",
+        top="nh_sc_fv",
+        files=SC_FILES,
+        defs=SMALL_SCHEDULER,
+        zmax=16,
+        engine="smtbmc bitwuzla",
+        mode="bmc",
+        depth=24,
+    ),
+    Proof(
+        name="sc_reach",
+        group="scheduler: the assumptions leave room for traffic",
+        top="nh_sc_fv",
+        files=SC_FILES,
+        defs=SMALL_SCHEDULER,
+        zmax=16,
+        engine="smtbmc bitwuzla",
+        mode="cover",
+        depth=16,
+    ),
+    Proof(
+        name="ct_reach",
+        group="code table: the assumptions leave room for traffic",
+        top="nh_ct_fv",
+        files=CT_FILES,
+        zmax=16,
+        engine="smtbmc yices",
+        mode="cover",
+        depth=16,
+        cuts=CT_CUTS,
+    ),
+    Proof(
         name="rg_count",
         group="event counters: saturation, clear on write",
         top="nh_rg_cnt_fv",
@@ -182,6 +267,84 @@ FAULTS = [
         file="gs/nh_gs_table.v",
         old="wire to_table = take && (take_slot == SLOT);",
         new="wire to_table = 1'b0;",
+    ),
+    Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_ctl.v",
+        old="assign s4_slot = issue_slot;",
+        new="assign s4_slot = turn_q + 2'd3;",
+    ),
+    Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_msg.v",
+        old="wire write = s4_write && (s4_slot == b);",
+        new="wire write = s4_write && (p3_slot == b);",
+    ),
+    Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_ctl.v",
+        old="localparam [SETTLE_W-1:0] SETTLE = 3'd5;",
+        new="localparam [SETTLE_W-1:0] SETTLE = 3'd2;",
+    ),
+    Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_ctl.v",
+        old="if (ul_push_valid && (ul_push_slot == k[DSLOT_W-1:0])) st_q[k] <= ST_IDLE;",
+        new="if (ul_push_valid && (ul_push_slot == k[DSLOT_W-1:0]) && !abt_q[k]) st_q[k] <= ST_IDLE;",
+    ),
+    Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_ctl.v",
+        old="((st_q[c] == ST_IDLE) || stop_free[c] ||",
+        new="((st_q[c] != ST_LOAD) || stop_free[c] ||",
+    ),
+    Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_ctl.v",
+        old="dc_sc_bnd_dslot <= bnd_slot;",
+        new="dc_sc_bnd_dslot <= {1'b0, bnd_slot[0]};",
+    ),
+    Fault(
+        proof="sc_rules",
+        file="sc/nh_sc.v",
+        old="wire bnd_extra_ok = (pool_q >= ONE_ITER) && soft_ok_q;",
+        new="wire bnd_extra_ok = soft_ok_q;",
+    ),
+    Fault(
+        proof="sc_rules",
+        file="sc/nh_sc.v",
+        old="pool_q <= (pool_sum > pool_ceiling) ? rg_sc_pool_max : pool_sum[POOL_W-1:0];",
+        new="pool_q <= pool_sum[POOL_W-1:0];",
+    ),
+    Fault(
+        proof="sc_rules",
+        file="sc/nh_sc.v",
+        old="wire high_water = {1'b0, ig_sc_level} >= high_level;",
+        new="wire high_water = {1'b0, ig_sc_level} + 1'b1 >= high_level;",
+    ),
+    Fault(
+        proof="sc_rules",
+        file="sc/nh_sc.v",
+        old="else soft_ok_q <= ig_sc_level < rg_sc_soft_mark;",
+        new="else soft_ok_q <= ig_sc_level <= rg_sc_soft_mark;",
+    ),
+    Fault(
+        proof="ct_uses",
+        file="ct/nh_ct.v",
+        old="wire open_ok_s2 = (uses_q[slot_s2] == {USE_W{1'b0}}) && !acquire_hit_s2;",
+        new="wire open_ok_s2 = !acquire_hit_s2;",
+    ),
+    Fault(
+        proof="ct_uses",
+        file="ct/nh_ct.v",
+        old="do_row_s2 <= open_q[cmd_slot_s1] && (cmd_row_s1 < MB_MAX);",
+        new="do_row_s2 <= cmd_row_s1 < MB_MAX;",
+    ),
+    Fault(
+        proof="ct_uses",
+        file="ct/nh_ct.v",
+        old="valid_q[s] <= 1'b1;\n          open_q[s] <= 1'b0;",
+        new="valid_q[s] <= 1'b1;",
     ),
     Fault(
         proof="rg_count",

@@ -28,32 +28,60 @@ module nh_ct_sva #(
     input wire         dc_ct_rd_slot,
     input wire [  3:0] dc_ct_rd_row,
     input wire [ 63:0] ct_dc_row_en,
-    input wire [511:0] ct_dc_row_shift
+    input wire [511:0] ct_dc_row_shift,
+    // write port of the row RAM
+    input wire         do_row_s2,
+    input wire         slot_s2
 );
 
   `include "nh_defs.vh"
 
   localparam USE_W = 8;
+  localparam [11:0] ADDR_CMD = 12'h000;
+  localparam [1:0] CMD_OPEN = 2'd1;
+  localparam [1:0] CMD_WRITE_ROW = 2'd3;
 
-  // requests in flight
+  // requests in flight, and the open and write-row commands among them
   reg [1:0] pending_q;
+  reg [2:0] req_age_q;
+  reg [2:0] open_age_q;
+  reg [2:0] row_age_q;
+  reg [2:0] slot_age_q;
+
+  wire cmd_write = rg_ct_req && rg_ct_write && (rg_ct_addr[11:2] == ADDR_CMD[11:2]);
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pending_q <= 2'd0;
-    else pending_q <= pending_q + {1'b0, rg_ct_req} - {1'b0, ct_rg_ack};
+    if (!rst_n) begin
+      pending_q  <= 2'd0;
+      req_age_q  <= 3'd0;
+      open_age_q <= 3'd0;
+      row_age_q  <= 3'd0;
+      slot_age_q <= 3'd0;
+    end else begin
+      pending_q  <= pending_q + {1'b0, rg_ct_req} - {1'b0, ct_rg_ack};
+      req_age_q  <= {req_age_q[1:0], rg_ct_req};
+      open_age_q <= {open_age_q[1:0], cmd_write && (rg_ct_wdata[1:0] == CMD_OPEN)};
+      row_age_q  <= {row_age_q[1:0], cmd_write && (rg_ct_wdata[1:0] == CMD_WRITE_ROW)};
+      slot_age_q <= {slot_age_q[1:0], rg_ct_wdata[4]};
+    end
   end
 
   a_ct_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_ct_req |-> pending_q == 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !rg_ct_req || (pending_q == 2'd0));
 
   a_ct_ack_answers :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_ct_req |-> ##3 ct_rg_ack);
+  assert property (@(posedge clk) disable iff (!rst_n) ct_rg_ack == req_age_q[2]);
 
   a_ct_ack_only_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) ct_rg_ack |-> pending_q != 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !ct_rg_ack || (pending_q != 2'd0));
 
   a_ct_refused_is_error :
-  assert property (@(posedge clk) disable iff (!rst_n) ct_rg_refused |-> ct_rg_ack && ct_rg_err);
+  assert property (@(posedge clk) disable iff (!rst_n) !ct_rg_refused || (ct_rg_ack && ct_rg_err));
+
+  // the grant sequencer takes a use of a valid slot only
+  a_ct_acquire_valid_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gs_ct_acquire_valid || ct_slot_valid[gs_ct_acquire_slot]);
 
   // shadow use counts
   genvar s;
@@ -63,47 +91,65 @@ module nh_ct_sva #(
     wire release_use = gs_ct_release_valid && (gs_ct_release_slot == s);
     reg [USE_W:0] uses_q;
     reg valid_q;
-    reg open_allowed_q;
+    reg idle_q;
+    reg [CW_W-1:0] n_q;
+    reg [CW_W-1:0] k_q;
+    reg [ZLOG_W-1:0] zlog_q;
+    reg [ROW_W-1:0] mb_q;
+    reg [NB_W-1:0] nb_q;
+
+    wire idle = (uses_q == 0) && !acquire;
 
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        uses_q <= {(USE_W + 1) {1'b0}};
+        uses_q  <= {(USE_W + 1) {1'b0}};
         valid_q <= 1'b0;
-        open_allowed_q <= 1'b0;
+        idle_q  <= 1'b0;
       end else begin
-        uses_q <= uses_q + {{USE_W{1'b0}}, acquire} - {{USE_W{1'b0}}, release_use};
+        uses_q  <= uses_q + {{USE_W{1'b0}}, acquire} - {{USE_W{1'b0}}, release_use};
         valid_q <= ct_slot_valid[s];
-        open_allowed_q <= (uses_q == 0) && !acquire;
+        idle_q  <= idle;
       end
     end
 
+    always @(posedge clk) begin
+      n_q <= ct_slot_n[s*CW_W+:CW_W];
+      k_q <= ct_slot_k[s*CW_W+:CW_W];
+      zlog_q <= ct_slot_zlog[s*ZLOG_W+:ZLOG_W];
+      mb_q <= ct_slot_mb[s*ROW_W+:ROW_W];
+      nb_q <= ct_slot_nb[s*NB_W+:NB_W];
+    end
+
     a_ct_use_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n) release_use |-> uses_q != 0 || acquire);
+    assert property (@(posedge clk) disable iff (!rst_n) !release_use || (uses_q != 0) || acquire);
 
     a_ct_use_fits :
     assert property (@(posedge clk) disable iff (!rst_n) uses_q <= BT_DEPTH);
 
+    // An open or row write is applied one cycle before its answer, and a use
+    // taken in that cycle counts as held.
     a_ct_no_open_while_used :
+    assert property (@(posedge clk) disable iff (!rst_n) !valid_q || ct_slot_valid[s] || idle_q);
+
+    a_ct_open_only_unused :
     assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q && !ct_slot_valid[s] |-> open_allowed_q);
+        !(ct_rg_ack && !ct_rg_err && open_age_q[2] && (slot_age_q[2] == s)) || idle_q);
+
+    a_ct_row_write_only_unused :
+    assert property (@(posedge clk) disable iff (!rst_n) !(do_row_s2 && (slot_s2 == s)) || idle);
+
+    a_ct_row_answer_only_unused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(ct_rg_ack && !ct_rg_err && row_age_q[2] && (slot_age_q[2] == s)) || idle_q);
 
     a_ct_used_slot_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) uses_q != 0 |-> ct_slot_valid[s]);
+    assert property (@(posedge clk) disable iff (!rst_n) (uses_q == 0) || ct_slot_valid[s]);
 
     a_ct_geometry_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ct_slot_valid[s] ##1 ct_slot_valid[s] |->
-        $stable(
-        ct_slot_n[s*CW_W+:CW_W]
-    ) && $stable(
-        ct_slot_k[s*CW_W+:CW_W]
-    ) && $stable(
-        ct_slot_zlog[s*ZLOG_W+:ZLOG_W]
-    ) && $stable(
-        ct_slot_mb[s*ROW_W+:ROW_W]
-    ) && $stable(
-        ct_slot_nb[s*NB_W+:NB_W]
-    ));
+        !(valid_q && ct_slot_valid[s]) || ((n_q == ct_slot_n[s*CW_W+:CW_W]) &&
+        (k_q == ct_slot_k[s*CW_W+:CW_W]) && (zlog_q == ct_slot_zlog[s*ZLOG_W+:ZLOG_W]) &&
+        (mb_q == ct_slot_mb[s*ROW_W+:ROW_W]) && (nb_q == ct_slot_nb[s*NB_W+:NB_W])));
 
     c_ct_acquire_with_open :
     cover property (@(posedge clk) disable iff (!rst_n) acquire && uses_q == 0 && ct_slot_valid[s]);

@@ -108,21 +108,10 @@ module nh_dc_sva #(
 
   default disable iff (!rst_n);
 
-  // message memory: one access per bank and cycle
-  // A bank's read and write flags come from one enable, so they cannot meet
-  // there. We check the requests instead, and that each lands in its own bank
-  // in the next cycle, where a misrouted write would silently take the place
-  // of a read.
-  wire [DEC_SLOTS-1:0] read_bank = p3_read ? ({{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << p3_slot) :
-      {DEC_SLOTS{1'b0}};
-  wire [DEC_SLOTS-1:0] write_bank = (s4_write && !s4_rot) ? ({{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << s4_slot) :
-      {DEC_SLOTS{1'b0}};
-
-  message_bank_one_access :
-  assert property ((read_bank & write_bank) == {DEC_SLOTS{1'b0}});
-
-  message_requests_reach_banks :
-  assert property (bank_read == $past(read_bank) && bank_write == $past(write_bank));
+  // message memory: a message read in p2 finds its bank reading, and the
+  // bank-level checks are in the memory's own checker
+  message_read_in_bank :
+  assert property (!p2_read || (bank_read[p2_slot] && !bank_write[p2_slot]));
 
   // the message read set up in p3 is the row that p2 reads
   message_read_ahead :
@@ -337,6 +326,8 @@ module nh_dc_sva #(
 
 endmodule
 
+`ifndef FORMAL
+
 bind nh_dc nh_dc_sva #(
     .ZMAX(ZMAX)
 ) u_dc_sva (
@@ -387,4 +378,250 @@ bind nh_dc nh_dc_sva #(
     .ul_slot            (ul_slot),
     .ul_word            (ul_word),
     .ul_zlog            (ul_zlog)
+);
+
+`endif
+
+// Message memory: the read and the write of a cycle go to different banks,
+// and each request reaches its own bank in the next cycle, where a misrouted
+// write would silently take the place of a read.
+module nh_dc_msg_sva #(
+    parameter ZMAX = 64
+) (
+    clk,
+    rst_n,
+    p3_read,
+    p3_slot,
+    s4_write,
+    s4_slot,
+    bank_read,
+    bank_write
+);
+
+  `include "nh_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire p3_read;
+  input wire [DSLOT_W-1:0] p3_slot;
+  input wire s4_write;
+  input wire [DSLOT_W-1:0] s4_slot;
+  input wire [DEC_SLOTS-1:0] bank_read;
+  input wire [DEC_SLOTS-1:0] bank_write;
+
+  wire [DEC_SLOTS-1:0] read_bank = p3_read ? ({{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << p3_slot) :
+      {DEC_SLOTS{1'b0}};
+  wire [DEC_SLOTS-1:0] write_bank = s4_write ? ({{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << s4_slot) :
+      {DEC_SLOTS{1'b0}};
+
+  reg [DEC_SLOTS-1:0] read_bank_q;
+  reg [DEC_SLOTS-1:0] write_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bank_q  <= {DEC_SLOTS{1'b0}};
+      write_bank_q <= {DEC_SLOTS{1'b0}};
+    end else begin
+      read_bank_q  <= read_bank;
+      write_bank_q <= write_bank;
+    end
+  end
+
+  message_bank_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (read_bank & write_bank) == {DEC_SLOTS{1'b0}});
+
+  message_requests_reach_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_read == read_bank_q) && (bank_write == write_bank_q));
+
+endmodule
+
+bind nh_dc_msg nh_dc_msg_sva #(
+    .ZMAX(ZMAX)
+) u_dc_msg_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .p3_read   (p3_read),
+    .p3_slot   (p3_slot),
+    .s4_write  (s4_write),
+    .s4_slot   (s4_slot),
+    .bank_read (bank_read),
+    .bank_write(bank_write)
+);
+
+// Decoder slot control: load writes keep clear of the previous codeword's
+// rows, and every load leaves the slot as exactly one push to unload.
+module nh_dc_ctl_sva #(
+    parameter ZMAX = 64
+) (
+    clk,
+    rst_n,
+    sc_dc_load_valid,
+    sc_dc_load_dslot,
+    sc_dc_load_desc,
+    dc_sc_bnd_valid,
+    dc_sc_bnd_dslot,
+    ld_we,
+    ld_slot,
+    p1_valid,
+    p1_slot,
+    issue_rot,
+    ul_push_valid,
+    ul_push_slot,
+    ul_push_desc,
+    ul_due
+);
+
+  `include "nh_defs.vh"
+
+  localparam STAGES = 4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire sc_dc_load_valid;
+  input wire [DSLOT_W-1:0] sc_dc_load_dslot;
+  input wire [DESC_W-1:0] sc_dc_load_desc;
+  input wire dc_sc_bnd_valid;
+  input wire [DSLOT_W-1:0] dc_sc_bnd_dslot;
+  input wire [NB_MAX-1:0] ld_we;
+  input wire [DSLOT_W-1:0] ld_slot;
+  input wire p1_valid;
+  input wire [DSLOT_W-1:0] p1_slot;
+  // the row in pre-stage p1 is a rotate-back row
+  input wire issue_rot;
+  input wire ul_push_valid;
+  input wire [DSLOT_W-1:0] ul_push_slot;
+  input wire [DESC_W-1:0] ul_push_desc;
+  input wire [DEC_SLOTS-1:0] ul_due;
+
+  // codeword generation of each slot, stepped by every load
+  reg [DEC_SLOTS-1:0] gen_q;
+
+  // rows in stages 1 to 4, each with its slot and whether it belongs to an
+  // older codeword than the one loaded last: a rotate-back row always does,
+  // another row when a load has landed since its issue
+  reg [STAGES-1:0] row_valid_q;
+  reg [STAGES-1:0] row_rot_q;
+  reg [STAGES-1:0] row_gen_q;
+  reg [DSLOT_W-1:0] row_slot_q[0:STAGES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_q <= {DEC_SLOTS{1'b0}};
+      row_valid_q <= {STAGES{1'b0}};
+      row_rot_q <= {STAGES{1'b0}};
+      row_gen_q <= {STAGES{1'b0}};
+      for (int i = 0; i < STAGES; i = i + 1) row_slot_q[i] <= {DSLOT_W{1'b0}};
+    end else begin
+      if (sc_dc_load_valid) gen_q[sc_dc_load_dslot] <= !gen_q[sc_dc_load_dslot];
+      row_valid_q <= {row_valid_q[STAGES-2:0], p1_valid};
+      row_rot_q <= {row_rot_q[STAGES-2:0], issue_rot};
+      row_gen_q <= {row_gen_q[STAGES-2:0], gen_q[p1_slot]};
+      row_slot_q[0] <= p1_slot;
+      for (int i = 1; i < STAGES; i = i + 1) row_slot_q[i] <= row_slot_q[i-1];
+    end
+  end
+
+  reg old_row;
+
+  always @(*) begin
+    old_row = p1_valid && issue_rot && (p1_slot == ld_slot);
+    for (int i = 0; i < STAGES; i = i + 1) begin
+      if (row_valid_q[i] && (row_slot_q[i] == ld_slot) &&
+          (row_rot_q[i] || (row_gen_q[i] != gen_q[ld_slot])))
+        old_row = 1'b1;
+    end
+  end
+
+  // A load writes no column of its slot while a row of the previous codeword
+  // is between pre-stage p1 and its write back.
+  load_apart_from_old_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) (ld_we == {NB_MAX{1'b0}}) || !old_row);
+
+  // codewords of each slot loaded and not yet pushed to unload, oldest first
+  reg [1:0] held_q[0:DEC_SLOTS-1];
+  reg [DESC_W-1:0] first_desc_q[0:DEC_SLOTS-1];
+  reg [DESC_W-1:0] second_desc_q[0:DEC_SLOTS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int m = 0; m < DEC_SLOTS; m = m + 1) held_q[m] <= 2'd0;
+    end else begin
+      for (int m = 0; m < DEC_SLOTS; m = m + 1) begin
+        held_q[m] <= held_q[m] - {1'b0, ul_push_valid && (ul_push_slot == m[DSLOT_W-1:0])} +
+            {1'b0, sc_dc_load_valid && (sc_dc_load_dslot == m[DSLOT_W-1:0])};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int m = 0; m < DEC_SLOTS; m = m + 1) begin
+      if (ul_push_valid && (ul_push_slot == m[DSLOT_W-1:0])) first_desc_q[m] <= second_desc_q[m];
+      if (sc_dc_load_valid && (sc_dc_load_dslot == m[DSLOT_W-1:0])) begin
+        if (held_q[m] == {1'b0, ul_push_valid && (ul_push_slot == m[DSLOT_W-1:0])})
+          first_desc_q[m] <= sc_dc_load_desc;
+        else second_desc_q[m] <= sc_dc_load_desc;
+      end
+    end
+  end
+
+  wire push_held = held_q[ul_push_slot] != 2'd0;
+  wire [DESC_W-1:0] push_first = first_desc_q[ul_push_slot];
+  wire [1:0] held_at_load = held_q[sc_dc_load_dslot] -
+      {1'b0, ul_push_valid && (ul_push_slot == sc_dc_load_dslot)};
+
+  // every push belongs to a load, the oldest of its slot
+  unload_once_per_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ul_push_valid || (push_held && (ul_push_desc == push_first)));
+
+  // A load lands on a slot whose previous codeword was pushed, or whose push
+  // is already due, so no codeword is left behind.
+  load_after_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sc_dc_load_valid || (held_at_load == 2'd0) ||
+      ((held_at_load == 2'd1) && ul_due[sc_dc_load_dslot]));
+
+  // a slot's rows come every fourth cycle, and so do its boundaries
+  reg [DSLOT_W-1:0] bnd_slot_q[0:2];
+  reg [2:0] bnd_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bnd_valid_q <= 3'd0;
+      for (int i = 0; i < 3; i = i + 1) bnd_slot_q[i] <= {DSLOT_W{1'b0}};
+    end else begin
+      bnd_valid_q <= {bnd_valid_q[1:0], dc_sc_bnd_valid};
+      bnd_slot_q[0] <= dc_sc_bnd_dslot;
+      for (int i = 1; i < 3; i = i + 1) bnd_slot_q[i] <= bnd_slot_q[i-1];
+    end
+  end
+
+  boundaries_four_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dc_sc_bnd_valid || !((bnd_valid_q[0] && (bnd_slot_q[0] == dc_sc_bnd_dslot)) ||
+      (bnd_valid_q[1] && (bnd_slot_q[1] == dc_sc_bnd_dslot)) ||
+      (bnd_valid_q[2] && (bnd_slot_q[2] == dc_sc_bnd_dslot))));
+
+endmodule
+
+bind nh_dc_ctl nh_dc_ctl_sva #(
+    .ZMAX(ZMAX)
+) u_dc_ctl_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sc_dc_load_valid(sc_dc_load_valid),
+    .sc_dc_load_dslot(sc_dc_load_dslot),
+    .sc_dc_load_desc (sc_dc_load_desc),
+    .dc_sc_bnd_valid (dc_sc_bnd_valid),
+    .dc_sc_bnd_dslot (dc_sc_bnd_dslot),
+    .ld_we           (ld_we),
+    .ld_slot         (ld_slot),
+    .p1_valid        (p1_valid),
+    .p1_slot         (p1_slot),
+    .issue_rot       (issue_rot),
+    .ul_push_valid   (ul_push_valid),
+    .ul_push_slot    (ul_push_slot),
+    .ul_push_desc    (ul_push_desc),
+    .ul_due          (ul_due)
 );
