@@ -379,7 +379,7 @@ are never switches in the product.
    * - ``sc_rules``
      - ``nh_sc.v``
      - An extra iteration is granted from an empty pool
-     - ``pool_never_below_zero``
+     - ``pool_never_below_zero``, ``extra_needs_pool_and_soft_mark``
    * - ``sc_rules``
      - ``nh_sc.v``
      - The pool does not saturate at its maximum
@@ -387,22 +387,27 @@ are never switches in the product.
    * - ``sc_rules``
      - ``nh_sc.v``
      - High water is seen one below the mark
+     - ``mark_only_at_high_water``
+   * - ``sc_rules``
+     - ``nh_sc.v``
+     - A codeword stops at the soft mark as if it were stopping
      - ``floor_continues``
    * - ``sc_rules``
      - ``nh_sc.v``
      - Grants are allowed at the soft mark
-     - ``extra_under_soft_mark``
+     - ``extra_under_soft_mark``, ``refusal_announced``
    * - ``ct_uses``
      - ``nh_ct.v``
      - An open ignores the use count
-     - ``a_ct_open_only_unused``
+     - ``a_ct_open_only_unused``, ``a_ct_no_open_while_used``
    * - ``ct_uses``
      - ``nh_ct.v``
      - A row write is applied to a slot that is not open
      - ``a_ct_row_write_only_unused``
    * - ``ct_uses``
      - ``nh_ct.v``
-     - A commit leaves the slot open
+     - A row write to a slot that is not open is answered as accepted, and
+       not applied (two lines)
      - ``a_ct_row_answer_only_unused``
 
 Not covered

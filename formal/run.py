@@ -325,6 +325,12 @@ FAULTS = [
     Fault(
         proof="sc_rules",
         file="sc/nh_sc.v",
+        old="wire bnd_stopping = (slot_state_q[bnd_slot] == SLOT_STOP);",
+        new="wire bnd_stopping = (slot_state_q[bnd_slot] == SLOT_STOP) || !soft_ok_q;",
+    ),
+    Fault(
+        proof="sc_rules",
+        file="sc/nh_sc.v",
         old="else soft_ok_q <= ig_sc_level < rg_sc_soft_mark;",
         new="else soft_ok_q <= ig_sc_level <= rg_sc_soft_mark;",
     ),
@@ -343,8 +349,9 @@ FAULTS = [
     Fault(
         proof="ct_uses",
         file="ct/nh_ct.v",
-        old="valid_q[s] <= 1'b1;\n          open_q[s] <= 1'b0;",
-        new="valid_q[s] <= 1'b1;",
+        old="err_s2 <= !(open_q[cmd_slot_s1] && (cmd_row_s1 < MB_MAX));\n"
+            "            refused_s2 <= !(open_q[cmd_slot_s1] && (cmd_row_s1 < MB_MAX));",
+        new="err_s2 <= !(cmd_row_s1 < MB_MAX);\n            refused_s2 <= !(cmd_row_s1 < MB_MAX);",
     ),
     Fault(
         proof="rg_count",
