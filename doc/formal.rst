@@ -226,8 +226,8 @@ Code table
 ----------
 
 The code table proof makes the outcome of the commit checks a free value, so
-a commit can pass or fail at any time. The checker counts the
-uses of each code slot from the grant sequencer's acquire and release ports.
+a commit can pass or fail at any time. The checker counts the uses of each
+code slot from the grant sequencer's acquire and release ports.
 An open or a row write is applied one cycle before its answer, so the checker
 compares an accepted open or write-row command with the count of that cycle,
 and a use taken in the same cycle counts as held. The row RAM's write port is
@@ -277,11 +277,13 @@ Assumptions
        queue state, the check results and the row enables are free.
    * - ``sc_rules``, ``sc_reach``
      - The decoder offers only a slot that does not decode, whose burst was
-       aborted, or that is stopped or announced in that cycle. It reports a
+       aborted, or that is stopped or announced in that cycle, which follows
+       from its slot states and is not checked by an assertion. It reports a
        boundary only for a decoding slot that is not aborted (seen one cycle
        late, as the decoder does), never in the cycle of the slot's load,
-       and a slot's boundaries at least four cycles apart (``dc_ctl`` proves
-       the spacing). Reorder hands out descriptors and pages only to the
+       and a slot's boundaries at least four cycles apart. The decoder's
+       checker asserts the first in part (``no_boundary_after_last``) and
+       ``dc_ctl`` proves the spacing. Reorder hands out descriptors and pages only to the
        scheduler's allocation, so what it offered in the decision cycle is
        still there for the command. This follows from ``nh_ro`` and is not
        checked by an assertion. Ingest, the registers, the aborted map and
@@ -292,8 +294,9 @@ Assumptions
        per burst table entry (128) and gives back only a use it holds. The
        code table checker asserts the first two and the last in simulation
        (``a_ct_one_request``, ``a_ct_acquire_valid_slot``,
-       ``a_ct_use_no_underflow``), and ``gs_uses`` proves the count per
-       entry.
+       ``a_ct_use_no_underflow``). The bound of 128 follows from the burst
+       table, whose entries each take one use, and ``gs_uses`` checks to a
+       depth that each use is given back once.
    * - ``rg_count``
      - None.
    * - ``ro_flow``, ``ro_reach``, ``ro_progress``
