@@ -43,9 +43,11 @@ read copy agrees with the event copy wherever the zero flag is clear
 Sizes are cut in the shared constants. ``formal/run.py`` writes a copy of
 ``nh_defs.vh`` with the proof's values under ``build/formal`` and puts it
 first on the include path, so every module of a proof sees the same small
-table or pool. Pure data paths (the page memory, the burst snapshot RAM) and
-the sequencer's line counters and head queue are cut to free values, which
-only widens what the rest of the unit can see. The other checkers in
+table or pool. The reorder and burst table proofs run with every part of
+their units in place, page memory and snapshot RAM included. The code table
+proof cuts the outcome of the commit checks to a free value, which only
+widens what the rest of the unit can see, and a cut that names nothing fails
+the proof's script. The other checkers in
 ``rtl/sva`` are written for the full size and are left out of the proofs with
 ``ifndef FORMAL``. Data that no property reads (posteriors, messages, code
 table rows) is removed by Yosys before the proof, so the decoder proof sees

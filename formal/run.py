@@ -53,10 +53,6 @@ GS_FILES = ["common/nh_ram_sp.v", "common/nh_fifo.v", "gs/nh_gs_mux.v", "gs/nh_g
             "gs/nh_gs_accept.v", "gs/nh_gs_table.v", "gs/nh_gs_head.v", "gs/nh_gs_abort.v",
             "gs/nh_gs.v", "sva/nh_gs_sva.sv"]
 
-# The head queue, the line counters and the snapshot data become free
-# values. That only widens what the table and the abort unit can see.
-GS_CUTS = ["nh_gs/u_head", "nh_gs/u_line", "nh_gs_table/u_snap"]
-
 RO_FILES = ["common/nh_ram_sp.v", "common/nh_ram_1r1w.v", "common/nh_fifo.v", "ro/nh_ro_ffs.v",
             "ro/nh_ro_age.v", "ro/nh_ro_pages.v", "ro/nh_ro_abort.v", "ro/nh_ro_feed.v",
             "ro/nh_ro_out.v", "ro/nh_ro.v", "sva/nh_ro_sva.sv"]
@@ -89,7 +85,6 @@ PROOFS = [
         engine="smtbmc bitwuzla",
         mode="bmc",
         depth=18,
-        cuts=["nh_ro_pages/u_page_ram"],
     ),
     Proof(
         name="ro_reach",
@@ -100,7 +95,6 @@ PROOFS = [
         engine="smtbmc bitwuzla",
         mode="cover",
         depth=17,
-        cuts=["nh_ro_pages/u_page_ram"],
     ),
     Proof(
         name="ro_progress",
@@ -111,7 +105,6 @@ PROOFS = [
         engine="smtbmc bitwuzla",
         mode="bmc",
         depth=30,
-        cuts=["nh_ro_pages/u_page_ram"],
         # ro_flow checks the rest at the larger size
         drop=["{top}/c:*u_nh_ro_flow_sva.* {top}/c:*delivery_progress* %d"],
     ),
@@ -124,7 +117,6 @@ PROOFS = [
         engine="smtbmc yices",
         mode="bmc",
         depth=40,
-        cuts=GS_CUTS,
     ),
     Proof(
         name="gs_table",
@@ -134,7 +126,6 @@ PROOFS = [
         defs=SMALL_BURSTS,
         engine="smtbmc yices",
         depth=40,
-        cuts=GS_CUTS,
         # the use counts pass no induction, because only the grant rate
         # bounds them, and are checked to a depth by gs_uses
         drop=["{top}/c:*u_nh_gs_table_sva.*use_*"],
@@ -148,7 +139,6 @@ PROOFS = [
         engine="smtbmc yices",
         mode="cover",
         depth=40,
-        cuts=GS_CUTS,
     ),
     Proof(
         name="ig_reach",
@@ -446,7 +436,7 @@ def write_sby(proof, work, rtl):
         "[script]",
         f"read_slang -D FORMAL -I {include} -G ZMAX={proof.zmax} --top {proof.top} " + " ".join(sources),
         f"prep -top {proof.top}",
-        *[f"cutpoint {cut}" for cut in proof.cuts],
+        *[line for cut in proof.cuts for line in (f"select -assert-min 1 {cut}", f"cutpoint {cut}")],
         *[f"chformal -assert -remove {cells.format(top=proof.top)}" for cells in proof.drop],
         lowering + "setundef -anyseq",
         "",
