@@ -2,7 +2,8 @@
 
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
-from .regmap import CAUSE_COLLISION, CAUSE_LATE, CAUSE_MISS, CAUSE_OVERFLOW
+from .agents import Agent, read_int
+from .regmap import CAUSE_COLLISION, CAUSE_LATE, CAUSE_MISS, CAUSE_OVERFLOW, SC_FLOOR, SC_HIGH_MARK
 
 LANES = 144
 NEAR = 144
@@ -50,6 +51,75 @@ def sample_miss(window_end):
 @CoverPoint("top.code.reload_under_traffic", bins=[True])
 def sample_reload(payload_on_line):
     pass
+
+
+@CoverPoint("top.sched.high_water_noisy", bins=["held", "forced_stop"])
+def sample_high_water(event):
+    pass
+
+
+DECODER_SLOTS = 4
+NOISY_ITERATIONS = 2
+HIGH_MARK_RESET = 4
+FLOOR_RESET = 8
+
+
+class HighWaterWatch(Agent):
+    """Ingest at the high-water mark while every decoder slot holds a codeword that has not converged.
+
+    A slot counts as noisy once its codeword has reported NOISY_ITERATIONS
+    boundaries without a clean one. The bin forced_stop is a stop below the
+    floor of such a slot while the condition holds. The mark and the floor
+    follow the APB writes that complete without an error.
+    """
+
+    NETS = ("ig_sc_level", "dc_sc_slot_free", "sc_dc_load_valid", "sc_dc_load_dslot", "dc_sc_bnd_valid",
+            "dc_sc_bnd_dslot", "dc_sc_bnd_iters", "dc_sc_bnd_clean", "sc_dc_dec_valid", "sc_dc_dec_dslot",
+            "sc_dc_dec_stop")
+
+    def __init__(self, engine, log=None):
+        super().__init__(engine)
+        self.visible = all(hasattr(self.dut, name) for name in self.NETS)
+        if not self.visible and log:
+            log("cover: the scheduler's inter-unit nets are not visible, top.sched.high_water_noisy is not sampled")
+        self.reset_done()
+
+    def reset_done(self):
+        self.high_mark = HIGH_MARK_RESET
+        self.floor = FLOOR_RESET
+        self.slots = {}
+        self.held = False
+
+    def sample(self):
+        if self.engine.in_reset or not self.visible:
+            return
+        dut = self.dut
+        if read_int(dut.psel) and read_int(dut.penable) and read_int(dut.pready) and read_int(dut.pwrite) \
+                and not read_int(dut.pslverr):
+            addr = read_int(dut.paddr) & ~3
+            if addr == SC_HIGH_MARK:
+                self.high_mark = read_int(dut.pwdata) & 0xF
+            elif addr == SC_FLOOR:
+                self.floor = read_int(dut.pwdata) & 0x3F
+
+        # slot contents
+        if read_int(dut.sc_dc_load_valid):
+            self.slots[read_int(dut.sc_dc_load_dslot)] = [0, False]
+        if read_int(dut.dc_sc_bnd_valid):
+            slot = self.slots.get(read_int(dut.dc_sc_bnd_dslot))
+            if slot is not None:
+                slot[0] = read_int(dut.dc_sc_bnd_iters)
+                slot[1] = bool(read_int(dut.dc_sc_bnd_clean))
+        held = (read_int(dut.ig_sc_level) >= self.high_mark and not read_int(dut.dc_sc_slot_free)
+                and len(self.slots) == DECODER_SLOTS
+                and all(iters >= NOISY_ITERATIONS and not clean for iters, clean in self.slots.values()))
+        if held and not self.held:
+            sample_high_water("held")
+        if read_int(dut.sc_dc_dec_valid) and read_int(dut.sc_dc_dec_stop):
+            slot = self.slots.pop(read_int(dut.sc_dc_dec_dslot), None)
+            if self.held and slot is not None and not slot[1] and slot[0] < self.floor:
+                sample_high_water("forced_stop")
+        self.held = held
 
 
 def sample_epoch(epoch, preds):

@@ -113,6 +113,7 @@ class Env:
         self.pattern = ValidPattern(seed + 1, rate)
         self.pma = self.engine.add(SoftDriver(self.engine, self.pattern, frame_words, seed + 2))
         self.sink = self.engine.add(OutputSink(self.engine, seed + 3, ready_prob, stall_prob))
+        self.engine.add(cover.HighWaterWatch(self.engine, self.log.warning))
         self.fw = Firmware(self)
         self.frames = FrameTracker(self)
         self.scoreboard = Scoreboard(allow_overflow, allow_forced_stop)
