@@ -78,6 +78,7 @@ CI_TESTS = [
     "test_tag_reuse_after_delivery",
     "test_short_iteration_code",
     "test_reject_short_codeword",
+    "test_stats_random_mix",
     "co_unit",
     "dc_unit",
     "dc_turnaround",
@@ -89,7 +90,7 @@ CI_TESTS = [
 
 # top-level test modules, each in dv/tests; test names are unique across them
 TOP_MODULES = [m for m in ("test_top", "test_sched", "test_review", "test_regs", "test_abort", "test_targets",
-                           "test_corners")
+                           "test_corners", "test_stats")
                if (DV / "tests" / f"{m}.py").exists()]
 
 # Inter-unit nets of nh_top that tests watch, read only, to see in which stage

@@ -12,6 +12,10 @@ KNOWN_ISSUES = {
     "test_miss_storm_counters": "64 one-word windows that miss on consecutive words at full rate push per-ONU "
                                 "counter updates faster than the queue of 16 drains (one every two cycles), so "
                                 "updates are dropped and the bound checker's no_update_lost fires",
+    "test_stats_random_mix": "misses on every word meeting counted records push per-ONU counter updates faster "
+                             "than the queue of 16 drains (one every two cycles), so updates are dropped and the "
+                             "bound checker's no_update_lost fires; with the checker off, ONU_MISS and ONU_CORR "
+                             "read below the model",
     "test_abort_after_delivery": "a collision in the padding of a burst whose codewords were all delivered is not "
                                  "counted in CNT_COLLISION (5 of 8 collisions counted at seed 1)",
     "test_tag_reuse_after_delivery": "reorder releases a burst table entry that is not allocated (bound checker "
