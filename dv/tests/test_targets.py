@@ -20,13 +20,16 @@ ONUS = int(os.environ.get("NH_ONUS", "32"))
 NOISY = int(os.environ.get("NH_NOISY", "4"))
 BURSTS = int(os.environ.get("NH_BURSTS", "0") or 0)
 
-# Operating points in Eb/N0 (dB) of the rate-0.81 code. At LINE_EBN0 the
-# codewords of the burst mix take a little over 7 iterations on average on
-# their own, counting one that does not converge at the cap of 16, which is
-# close to the 8 of target 1. The test logs that average and refuses a run
-# above 8. At NOISY_EBN0 a full codeword practically never converges within
-# the cap.
-LINE_EBN0 = 3.15
+# Operating points in Eb/N0 (dB) of the rate-0.81 code. Target 1 runs where
+# the burst mix takes the most iterations on its own without going above 8 on
+# average, counting a codeword that does not converge at the cap of 16. That
+# point depends on Z, so dv/model/operating_point.py finds it for each size on
+# a 0.05 dB grid (3.10 dB at Z = 256 with 7.88 iterations, 3.15 dB at Z = 64
+# with 7.35). The test logs its own average and refuses a run above 8. The
+# quiet ONUs of target 2 stay at QUIET_EBN0, and at NOISY_EBN0 a full codeword
+# practically never converges within the cap.
+LINE_EBN0 = {64: 3.15, 256: 3.10}
+QUIET_EBN0 = 3.15
 NOISY_EBN0 = 2.0
 TARGET_ITERATIONS = 8
 LATENCY_LIMIT = 1500
@@ -76,7 +79,8 @@ async def test_target1_line_rate(dut):
     await env.fw.set_profile(0, D64, max_err=8, window=4, code_slot=0)
     await env.cycles(60)
     mix = [mixed_burst_words(env.rng, code) for _ in range(bursts)]
-    await back_to_back(env, bursts, lambda i: place_mixed(env, code, i % 256, mix[i][0], LINE_EBN0))
+    ebn0 = LINE_EBN0[ZMAX]
+    await back_to_back(env, bursts, lambda i: place_mixed(env, code, i % 256, mix[i][0], ebn0))
     await settle_grants(env)
     await env.drain()
     errors = env.check()
@@ -93,7 +97,7 @@ async def test_target1_line_rate(dut):
     isolated = [isolated_iterations(code, cwp, cap) for p in preds for cwp in p.codewords if cwp is not None]
     short = sum(1 for _, is_short in mix if is_short)
     average = float(np.mean([rec.iters for rec in decoded])) if decoded else 0.0
-    env.log.info(f"target 1 at ZMAX={ZMAX}, line rate {rate:.3f} words per cycle, Eb/N0 {LINE_EBN0} dB: "
+    env.log.info(f"target 1 at ZMAX={ZMAX}, line rate {rate:.3f} words per cycle, Eb/N0 {ebn0} dB: "
                  f"{bursts} bursts ({short} short), {sent} codewords sent, {len(decoded)} decoded, "
                  f"{sent - len(decoded)} dropped ({aborted} aborted, CNT_OVERFLOW {overflows}), "
                  f"{len(forced)} stopped by the high-water mark, average {average:.2f} iterations "
@@ -131,7 +135,7 @@ async def test_target2_isolation(dut):
         order += round_
     mix = [mixed_burst_words(env.rng, code)[0] for _ in range(bursts)]
     await back_to_back(env, bursts, lambda i: place_mixed(
-        env, code, order[i], mix[i], NOISY_EBN0 if order[i] in noisy else LINE_EBN0))
+        env, code, order[i], mix[i], NOISY_EBN0 if order[i] in noisy else QUIET_EBN0))
     await settle_grants(env)
     await env.drain()
     errors = env.check()
@@ -172,7 +176,7 @@ async def test_target2_isolation(dut):
     worst = max(latency) if latency else None
     mean = float(np.mean(latency)) if latency else None
     env.log.info(f"target 2 at ZMAX={ZMAX}, line rate {rate:.3f} words per cycle, {len(noisy)} noisy ONUs of "
-                 f"{ONUS} at {NOISY_EBN0} dB, the others at {LINE_EBN0} dB, {bursts} bursts: {matched} of "
+                 f"{ONUS} at {NOISY_EBN0} dB, the others at {QUIET_EBN0} dB, {bursts} bursts: {matched} of "
                  f"{quiet} quiet codewords match their isolated decode, latency from last coded bit to "
                  f"last beat worst {worst} mean {mean if mean is None else round(mean)} cycles")
     env.log.info(f"target 2 noisy codeword iterations: {sorted(noisy_iters.items())} "
