@@ -89,7 +89,11 @@ TARGET1_BURSTS ?= 200
 TARGET2_BURSTS ?= 128
 TARGET_LOG = $(BUILD)/sim_zmax$(TARGET_ZMAX)/run_seed$(SEED)/$(1)/sim.log
 
-.PHONY: target1 target2
+.PHONY: target1 target2 operating-point
+
+# Eb/N0 of target 1 at TARGET_ZMAX, from the fixed-point model alone
+operating-point: $(VENV_STAMP)
+	$(VENV)/bin/python dv/model/operating_point.py --z $(TARGET_ZMAX) --jobs $(JOBS)
 
 target1: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests test_target1_line_rate --zmax $(TARGET_ZMAX) --seed $(SEED) \

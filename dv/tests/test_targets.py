@@ -24,11 +24,11 @@ BURSTS = int(os.environ.get("NH_BURSTS", "0") or 0)
 # the burst mix takes the most iterations on its own without going above 8 on
 # average, counting a codeword that does not converge at the cap of 16. That
 # point depends on Z, so dv/model/operating_point.py finds it for each size on
-# a 0.05 dB grid (3.10 dB at Z = 256 with 7.88 iterations, 3.15 dB at Z = 64
-# with 7.35). The test logs its own average and refuses a run above 8. The
-# quiet ONUs of target 2 stay at QUIET_EBN0, and at NOISY_EBN0 a full codeword
-# practically never converges within the cap.
-LINE_EBN0 = {64: 3.15, 256: 3.10}
+# a 0.05 dB grid (7.88 iterations at Z = 256, 7.95 at 128 and 7.35 at 64).
+# The test logs its own average and refuses a run above 8. The quiet ONUs of
+# target 2 stay at QUIET_EBN0, and at NOISY_EBN0 a full codeword practically
+# never converges within the cap.
+LINE_EBN0 = {64: 3.15, 128: 3.10, 256: 3.10}
 QUIET_EBN0 = 3.15
 NOISY_EBN0 = 2.0
 TARGET_ITERATIONS = 8
