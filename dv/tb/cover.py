@@ -1,9 +1,13 @@
 """Cover points of the test plan, sampled from the model's view of each burst."""
 
+from dataclasses import dataclass, field
+
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from .agents import Agent, read_int
+from .defs import cwd_field
 from .regmap import CAUSE_COLLISION, CAUSE_LATE, CAUSE_MISS, CAUSE_OVERFLOW, SC_FLOOR, SC_HIGH_MARK
+from .tlm import Tlm
 
 LANES = 144
 NEAR = 144
@@ -59,36 +63,47 @@ def sample_high_water(event):
 
 
 DECODER_SLOTS = 4
-NOISY_ITERATIONS = 2
 HIGH_MARK_RESET = 4
 FLOOR_RESET = 8
 
 
-class HighWaterWatch(Agent):
-    """Ingest at the high-water mark while every decoder slot holds a codeword that has not converged.
+@dataclass
+class HighWaterEpisode:
+    epoch: object
+    keys: frozenset
+    floor: int
+    forced: set = field(default_factory=set)
 
-    A slot counts as noisy once its codeword has reported NOISY_ITERATIONS
-    boundaries without a clean one. The bin forced_stop is a stop below the
-    floor of such a slot while the condition holds. The mark and the floor
+
+class HighWaterWatch(Agent):
+    """Cycles with ingest at the high-water mark and a codeword in every decoder slot.
+
+    Each new set of four codewords under the mark is an episode, with the
+    codewords that the scheduler stopped below the floor at an unclean
+    boundary during it. Whether the four are noisy is decided after the run
+    from the model (see sample_high_water_episodes). The mark and the floor
     follow the APB writes that complete without an error.
     """
 
-    NETS = ("ig_sc_level", "dc_sc_slot_free", "sc_dc_load_valid", "sc_dc_load_dslot", "dc_sc_bnd_valid",
-            "dc_sc_bnd_dslot", "dc_sc_bnd_iters", "dc_sc_bnd_clean", "sc_dc_dec_valid", "sc_dc_dec_dslot",
-            "sc_dc_dec_stop")
+    NETS = ("ig_sc_level", "dc_sc_slot_free", "sc_dc_load_valid", "sc_dc_load_dslot", "sc_dc_load_cwd",
+            "dc_sc_bnd_valid", "dc_sc_bnd_dslot", "dc_sc_bnd_iters", "dc_sc_bnd_clean", "sc_dc_dec_valid",
+            "sc_dc_dec_dslot", "sc_dc_dec_stop")
 
-    def __init__(self, engine, log=None):
-        super().__init__(engine)
+    def __init__(self, env):
+        super().__init__(env.engine)
+        self.env = env
+        self.episodes = []
         self.visible = all(hasattr(self.dut, name) for name in self.NETS)
-        if not self.visible and log:
-            log("cover: the scheduler's inter-unit nets are not visible, top.sched.high_water_noisy is not sampled")
+        if not self.visible:
+            env.log.warning("cover: the scheduler's inter-unit nets are not visible, "
+                            "top.sched.high_water_noisy is not sampled")
         self.reset_done()
 
     def reset_done(self):
         self.high_mark = HIGH_MARK_RESET
         self.floor = FLOOR_RESET
         self.slots = {}
-        self.held = False
+        self.current = None
 
     def sample(self):
         if self.engine.in_reset or not self.visible:
@@ -102,24 +117,47 @@ class HighWaterWatch(Agent):
             elif addr == SC_FLOOR:
                 self.floor = read_int(dut.pwdata) & 0x3F
 
-        # slot contents
+        # slot contents: codeword, iterations and whether the last one was clean
         if read_int(dut.sc_dc_load_valid):
-            self.slots[read_int(dut.sc_dc_load_dslot)] = [0, False]
+            cwd = read_int(dut.sc_dc_load_cwd)
+            self.slots[read_int(dut.sc_dc_load_dslot)] = [(cwd_field(cwd, "burst"), cwd_field(cwd, "idx")), 0, False]
         if read_int(dut.dc_sc_bnd_valid):
             slot = self.slots.get(read_int(dut.dc_sc_bnd_dslot))
             if slot is not None:
-                slot[0] = read_int(dut.dc_sc_bnd_iters)
-                slot[1] = bool(read_int(dut.dc_sc_bnd_clean))
-        held = (read_int(dut.ig_sc_level) >= self.high_mark and not read_int(dut.dc_sc_slot_free)
-                and len(self.slots) == DECODER_SLOTS
-                and all(iters >= NOISY_ITERATIONS and not clean for iters, clean in self.slots.values()))
-        if held and not self.held:
-            sample_high_water("held")
+                slot[1] = read_int(dut.dc_sc_bnd_iters)
+                slot[2] = bool(read_int(dut.dc_sc_bnd_clean))
         if read_int(dut.sc_dc_dec_valid) and read_int(dut.sc_dc_dec_stop):
             slot = self.slots.pop(read_int(dut.sc_dc_dec_dslot), None)
-            if self.held and slot is not None and not slot[1] and slot[0] < self.floor:
-                sample_high_water("forced_stop")
-        self.held = held
+            if self.current is not None and slot is not None and not slot[2] and slot[1] < self.floor:
+                self.current.forced.add(slot[0])
+
+        held = (read_int(dut.ig_sc_level) >= self.high_mark and not read_int(dut.dc_sc_slot_free)
+                and len(self.slots) == DECODER_SLOTS)
+        if not held:
+            self.current = None
+            return
+        keys = frozenset(slot[0] for slot in self.slots.values())
+        if self.current is None or self.current.keys != keys:
+            self.current = HighWaterEpisode(self.env.epoch, keys, self.floor)
+            self.episodes.append(self.current)
+
+
+def sample_high_water_episodes(epoch, preds, episodes):
+    """Episodes in which the model says that none of the four codewords converges within the floor."""
+    by_burst = {p.burst: p for p in preds if p.accepted}
+
+    def noisy(key):
+        p = by_burst.get(key[0])
+        if p is None or key[1] >= len(p.codewords) or p.codewords[key[1]] is None:
+            return False
+        return not Tlm.decode(p.code, p.codewords[key[1]], episode.floor).converged
+
+    for episode in episodes:
+        if episode.epoch is not epoch or not all(noisy(key) for key in episode.keys):
+            continue
+        sample_high_water("held")
+        if episode.forced & episode.keys:
+            sample_high_water("forced_stop")
 
 
 def sample_epoch(epoch, preds):

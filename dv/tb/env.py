@@ -113,7 +113,7 @@ class Env:
         self.pattern = ValidPattern(seed + 1, rate)
         self.pma = self.engine.add(SoftDriver(self.engine, self.pattern, frame_words, seed + 2))
         self.sink = self.engine.add(OutputSink(self.engine, seed + 3, ready_prob, stall_prob))
-        self.engine.add(cover.HighWaterWatch(self.engine, self.log.warning))
+        self.high_water = self.engine.add(cover.HighWaterWatch(self))
         self.fw = Firmware(self)
         self.frames = FrameTracker(self)
         self.scoreboard = Scoreboard(allow_overflow, allow_forced_stop)
@@ -431,6 +431,7 @@ class Env:
                     self.log.info(f"epoch {i}: {p.describe()}")
                 cover.sample_prediction(p)
             cover.sample_epoch(epoch, preds)
+            cover.sample_high_water_episodes(epoch, preds, self.high_water.episodes)
             for rec in epoch.records:
                 if rec.aborted:
                     cover.sample_cause(rec.cause)
