@@ -36,9 +36,9 @@ Units
    * - ``ig``
      - Ingest
      - ``nh_ig``
-     - Codeword cut, four assembly engines with write queues, eight slot
-       memories, free list, load path with puncturing and shortening,
-       overflow detection
+     - Codeword cut, four run sources that write whole tiles, open tile
+       registers, eight slot memories, free list, load path with puncturing
+       and shortening, overflow detection
    * - ``dc``
      - Decoder array
      - ``nh_dc``
@@ -78,8 +78,8 @@ listen. Pipeline stages carry the suffix ``_s1``, ``_s2`` and so on, and other
 registers ``_q``. Every unit sees the synchronized reset, and all control
 state is reset. Data registers and RAM contents are not.
 
-Memories go through ``nh_ram_sp`` (one port) and ``nh_ram_1r1w`` (one read and
-one write port). Both have one cycle of read latency. Arrays over 4,096 bits map
+Memories go through ``nh_ram_sp`` (one port), ``nh_ram_sp_tiled`` (one port
+per 256-bit column) and ``nh_ram_1r1w`` (one read and one write port). Both have one cycle of read latency. Arrays over 4,096 bits map
 to the ASAP7 fakeram macros (``fakeram7_64x256``, ``fakeram7_256x256``,
 ``fakeregfile_32x46``), whose simulation models are in ``rtl/macros``.
 
@@ -250,85 +250,226 @@ the slot is refused.
 Ingest write path
 -----------------
 
-The cut splits every aligned input word into at most two segments, the end of
-one codeword and the start of the next, and describes each segment as an
-information run and a parity run in codeword positions. New codewords go to
-four assembly engines in turn, so an engine always works on one codeword at a
-time. The engine rotates its runs onto RAM word offsets and merges them into a
-write queue of five RAM words. The newest entry is the word being filled, and
-the older ones are complete and are written to the codeword's slot memory
-from the head, one per cycle. A filling slot belongs to exactly one engine, so
-the four engines can write four slot memories in the same cycle.
+Ingest writes each slot memory in tiles of 64 positions (256 bits), the width
+of one macro. A slot memory is ``TPW = ZMAX / 16`` tiles side by side, and tile
+column ``c`` of RAM word ``w`` holds positions ``64 * (TPW * w + c)`` on. We call
+``g = TPW * w + c`` the tile number. Each column is its own single-port macro
+with its own enable, write enable and address, so one cycle can write any set
+of columns of one slot, each at its own RAM word. The wrapper
+``nh_ram_sp_tiled`` gives these per-column ports and maps the array to macros
+by the same rule as ``nh_ram_sp``. The load path reads every column at one
+address and is unchanged.
 
-A run holds at most 144 positions and a RAM word holds ``4 * ZMAX`` (at least
-256), so a run touches at most two RAM words. One input word can therefore
-complete up to four RAM words of one codeword, which happens when the
-shortening gap falls inside the word. For example, at ``ZMAX=64`` the code with
-``Z = 16``, ``N_b = 49`` and ``M_b = 4`` has ``K = 720`` and ``N = 784``. With
-``p = 200`` and ``s = 440`` a codeword carries exactly 144 bits, positions 200
-to 279 and 720 to 783, and the input word that carries it completes RAM words
-0, 1, 2 and 3.
+The cut splits every aligned input word into at most two segments as before,
+and each segment into an information run and a parity run. A run is a range of
+lanes ``[l, l + len)`` that carries the consecutive codeword positions
+``[q, q + len)`` of one slot, with ``len`` at most 144. The four runs of a word
+go to four fixed sources:
 
-The engine count follows from the sustained rate, not from the single word.
-Back to back, the codewords of that example need four RAM writes per input
-word. Two engines write only two words per cycle, so each of their queues
-grows by one word per cycle whatever its depth, and the burst overflows with
-free slots after a few codewords. With four engines in turn, an engine gets its
-next codeword at least three input words after its previous one ended, because
-every full codeword carries at least 144 bits (acceptance rejects shorter ones)
-and a burst starts on a new word. After a burst's last codeword or an abort the
-distance is four words. By then at most one complete word of the previous
-codeword is still queued after that cycle's write, and the first segment of the
-new codeword adds at most four entries.
-
-All five entries are used in this case at ``ZMAX=64``. A burst with the code
-above, ``p = 142``, ``s = 459`` and three payload words carries two full
-codewords of 183 bits and a last one of 66 bits. Codeword 1 ends on lane 77 of
-the third word and leaves four complete RAM words on its engine. Three
-one-word bursts with ``p = 255`` and ``s = 100`` follow back to back, and the
-third, whose single codeword completes four RAM words at once, reaches the same
-engine three words later. Two engines would need nine entries here.
-
-.. list-table:: Write queue bounds over every legal geometry
+.. list-table::
    :header-rows: 1
 
-   * - Quantity
-     - ``ZMAX=64``
-     - ``ZMAX=256``
-   * - RAM words completed by one input word, one codeword
-     - 4
-     - 3
-   * - RAM writes needed per input word, sustained
-     - 4
-     - 2.2
-   * - Complete words of the previous codeword left when an engine's next
-       codeword starts, after that cycle's write
-     - 1
-     - 1
-   * - Write queue entries after a cycle
-     - 5
-     - 5
+   * - Source
+     - Run
+     - Timing
+   * - ``I0``
+     - Information run of segment 0
+     - Placed in the word's own cycle
+   * - ``P0``
+     - Parity run of segment 0
+     - Placed one cycle later
+   * - ``I1``
+     - Information run of segment 1
+     - Placed in the word's own cycle
+   * - ``P1``
+     - Parity run of segment 1
+     - Placed one cycle later
 
-The geometries are every ``Z`` from 16 to ``ZMAX``, ``N_b`` up to 64, ``M_b``
-from 4 to 12, every puncturing and shortening that acceptance allows, every
-lane offset and the shortened last codeword. We enumerated them exhaustively,
-grouped by the offsets that decide where RAM words end. At ``ZMAX=256``
-information runs longer than 1,745 positions were left out, because the queue
-settles to at most one complete word well inside such a run, so its end
-behaves like that of a shorter run with the same offsets. Every bound is
-reached at ``ZMAX=64``. At ``ZMAX=256`` a short codeword spans fewer RAM words
-(``N`` is at most ``64 * Z``), so the first two rows come from that limit and
-the last two are upper bounds from the enumeration. Idle line cycles only give
-the queues more time to drain.
+Each source rotates its run into a window of four tiles that starts at tile
+``g0 = q div 64``. Lane ``i`` lands on window offset
+``(i + q mod 64 - l) mod 256``, and lanes outside the run are zeroed first. The
+run ends at offset ``q mod 64 + len``, at most 207, so it always fits. A
+window tile is complete when its last transmitted position is in the run. That
+holds for every touched tile but the last, and for the last one when the run
+reaches the tile's end, when an information run ends the codeword's
+information bits and position ``K`` lies in a later tile, or when a parity run
+ends the codeword. Complete tiles are written at once. Untransmitted positions
+inside a tile are written as zero, and tiles that hold no transmitted position
+are never written, because the load path fills both.
 
-The overrun check stays in the engine as a guard, so a queue that would
-overrun drops its burst with cause overflow instead of writing a broken word.
+Every slot has an open tile register (256 bits, its tile number and a valid
+bit). It holds the codeword's last tile while that tile is incomplete. A run
+that continues a codeword always starts in that tile, because the next
+transmitted position lies in it, so the source ORs the register into window
+tile 0. When the run's last touched tile stays incomplete, the source writes
+it back to the register, otherwise it clears the valid bit. The first run of a
+codeword carries a fresh flag and merges nothing, so the register needs no
+clearing when a slot is taken.
 
-An abort drops the queued words of its burst in the cycle after the abort bit
-is set. A complete word that reaches the head in the cycle the bit is set is
-still written. Its slot is freed in that cycle and the word is never read,
-and the slot memories' enables do not depend on the abort vector.
-The ingest checker asserts that this never happens while a slot is free.
+Parity runs are placed one cycle late so that one slot never has two sources
+in a cycle. In the word where a codeword jumps over its shortening, the
+information tiles and the parity tiles can fall in the same column at
+different RAM words, and the macro has one port. With the delay, the sources of
+any cycle are the information runs of word ``t`` and the parity runs of word
+``t - 1``. The two information runs belong to two codewords, the two parity
+runs too, and no codeword has information in a later word than parity. Within
+one source the written tiles are at most four consecutive tile numbers, so they
+fall in four different columns whenever ``TPW`` is at least 4. That is why
+``ZMAX`` must be 64 or more. There is therefore no write queue. Every
+complete tile is written in the cycle it leaves its source, and the slot's
+open tile register is read and written by at most one source per cycle.
+
+For example, take the code with ``Z = 16``, ``N_b = 49`` and ``M_b = 4`` at
+``ZMAX=64`` (``K = 720``, ``N = 784``, ``TPW = 4``) with ``p = 200`` and
+``s = 440``. A codeword carries positions 200 to 279 and 720 to 783. When it
+starts on lane 0, ``I0`` places lanes 0 to 79 at offsets 8 to 87 of the window
+at tile 3. Tile 3 (positions 192 to 255) is complete and goes to column 3 of
+RAM word 0. Tile 4 holds positions 256 to 279 and the rest of it is shortened,
+so it is complete too and goes to column 0 of RAM word 1. One cycle later
+``P0`` places lanes 80 to 143 at tile 11 (positions 704 to 767), which is
+complete, and tile 12 (768 to 783), which ends the codeword. They go to
+column 3 of RAM word 2 and column 0 of RAM word 3, the columns that ``I0``
+used in the cycle before. Written together they would have collided.
+
+.. list-table:: Pipeline, cycle 0 being the word's ``co_ig_valid``
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 1
+     - ``s1``
+     - Input register
+   * - 2
+     - ``s2``
+     - Cut: segments and runs, slot allocation, overflow, registered as four
+       run commands
+   * - 3
+     - ``s3``
+     - Lane mask, rotate amount, window end and completion flags, the low four
+       bits of the rotation (shifts of 1 to 8 lanes). ``P0`` and ``P1`` take
+       the previous word's commands and LLRs from a one-word delay register.
+   * - 4
+     - ``s4``
+     - The high four bits of the rotation (16 to 128), read of the slot's open
+       tile, merge into window tile 0, write back of the open tile
+   * - 5
+     - ``s5``
+     - Each window tile moves to column ``(g0 + k) mod TPW`` at RAM word
+       ``(g0 + k) div TPW``. Each slot column takes the tile of the one source
+       that holds its slot (an AND-OR over four sources), and the macro
+       writes at the end of the cycle. A tile that ends its codeword pulses
+       the slot's completion to the slot states.
+
+``P0`` and ``P1`` reach every stage one cycle after ``I0`` and ``I1``. The open
+tile is read and written in the same stage, so a codeword's next run, one
+cycle behind, sees the update without a bypass. This also holds across the
+delay, because a codeword's last information run is placed in cycle ``t`` and
+its first parity run in cycle ``t + 1``. The rotator needs no knowledge of
+``ZMAX``. Only stage ``s5`` grows with it.
+
+.. list-table:: Registers per source and per slot
+   :header-rows: 1
+
+   * - Register
+     - Width
+   * - Run command (slot, tag, ``l``, ``len``, ``q``, fresh, completion flags)
+     - about 50 bits per source
+   * - One-word delay for ``P0`` and ``P1`` (LLRs and two commands)
+     - 576 + 100 bits
+   * - ``s3`` rotation, 159 lanes of 4 bits, and control
+     - about 680 bits per source
+   * - ``s4`` window, four tiles, completion flags, ``g0``, slot, tag, last
+     - about 1,050 bits per source
+   * - Open tile per slot
+     - 256 + 8 + 1 bits
+
+The cut is unchanged apart from its outputs. ``ig_gs_overflow_*`` comes from
+the cut alone, because nothing downstream can overrun.
+
+Aborts and reset
+~~~~~~~~~~~~~~~~
+
+Each stage register drops its run when the run's tag is set in
+``gs_tag_aborted``, and the delay register does the same. A tile that is in
+``s5`` in the first cycle the bit is visible is still written. Its slot is
+freed at the end of that cycle, the cut can take it in the next cycle at the
+earliest, and the new codeword's first write comes three cycles after that, so
+the stale tile is never read. A stale open tile is harmless because the new
+codeword's first run is fresh. The macro enables do not depend on the abort
+vector. Reset clears every valid bit in the stages, the delay register and
+the open tile registers.
+
+How the bounds are shown
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ingest checker asserts in every test that each slot column has at most
+one access per cycle, that no slot is selected by two sources in a cycle, that
+a merge finds the open tile at ``g0``, that a window end is at most 207, and
+that tiles are written only to filling slots outside the abort cycle above.
+
+``make formal`` gains the proof ``ig_write``: ``nh_ig_cut`` and the control
+of the four sources and the open tile registers at ``ZMAX=64``, with the LLRs
+left free and the burst context constrained to the geometries that acceptance
+allows. It proves the first three properties above by induction, and that no
+tile of a codeword is written twice and none after its last tile, to a stated
+depth. ``make ingest-sweep`` runs a cycle model of the cut and the sources over
+every code shape at ``ZMAX=64`` (``Z`` of 16, 32 and 64, ``M_b`` from 4 to 12,
+every ``N_b``), every puncturing below 64, every residue of ``K - s`` modulo
+64 at two magnitudes, both kinds of last codeword and every start lane. It
+checks the same properties and that every transmitted position lands exactly
+once at its place.
+
+Cost
+~~~~
+
+The figures for the new path are estimates from gate counts of the structure,
+to be replaced by ``make synth-units`` and ``make synth``. The present ones
+were measured by ``make synth-units`` (``ZMAX=64``) and ``make synth``
+(``ZMAX=256``, four engines and ``nh_ig``'s own logic).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - ``ZMAX=64`` cells
+     - ``ZMAX=64`` flops
+     - ``ZMAX=256`` cells
+   * - ``nh_ig_cut``
+     - 9,000
+     - 1,900
+     - 9,000
+   * - ``nh_ig_place``, one of four (rotator, mask, flags, merge)
+     - 12,000
+     - 1,800
+     - 12,000
+   * - Open tile registers and their selects
+     - 12,000
+     - 2,100
+     - 12,000
+   * - ``nh_ig_write`` (window to columns, slot selects)
+     - 28,000
+     - 0
+     - 130,000
+   * - ``nh_ig_rd`` and ``nh_ig_slots``
+     - 15,000
+     - 2,300
+     - 55,000
+   * - New ``nh_ig`` in all
+     - about 110,000
+     - about 14,000
+     - about 255,000
+   * - Present ``nh_ig`` in all
+     - 423,811
+     - not measured
+     - 1,262,591
+
+At ``ZMAX=64`` each of these parts is below 60,000 cells, so the layout run
+takes ingest part by part from the same config and SDC, as it takes the
+decoder. ``nh_ig_write`` is the largest and grows with ``ZMAX``, because it
+routes four windows onto ``4 * ZMAX`` positions and selects among four sources
+at every slot column. The macros stay at 32 at ``ZMAX=64`` and 128 at
+``ZMAX=256``.
 
 Decoder pipeline
 ----------------
