@@ -79,9 +79,13 @@ registers ``_q``. Every unit sees the synchronized reset, and all control
 state is reset. Data registers and RAM contents are not.
 
 Memories go through ``nh_ram_sp`` (one port), ``nh_ram_sp_tiled`` (one port
-per 256-bit column) and ``nh_ram_1r1w`` (one read and one write port). Both have one cycle of read latency. Arrays over 4,096 bits map
-to the ASAP7 fakeram macros (``fakeram7_64x256``, ``fakeram7_256x256``,
-``fakeregfile_32x46``), whose simulation models are in ``rtl/macros``.
+per 256-bit column) and ``nh_ram_1r1w`` (one read and one write port). All
+three have one cycle of read latency. Arrays over 4,096 bits map to the ASAP7
+fakeram macros (``fakeram7_64x256``, ``fakeram7_256x256``,
+``fakeregfile_32x46``), whose simulation models are in ``rtl/macros``. For
+``nh_ram_sp_tiled`` the limit applies to the whole array, not to one column,
+because a column of a slot memory (16 words of 256 bits) holds exactly 4,096
+bits and would otherwise become flops.
 
 Burst tags
 ----------
@@ -256,8 +260,8 @@ column ``c`` of RAM word ``w`` holds positions ``64 * (TPW * w + c)`` on. We cal
 ``g = TPW * w + c`` the tile number. Each column is its own single-port macro
 with its own enable, write enable and address, so one cycle can write any set
 of columns of one slot, each at its own RAM word. The wrapper
-``nh_ram_sp_tiled`` gives these per-column ports and maps the array to macros
-by the same rule as ``nh_ram_sp``. The load path reads every column at one
+``nh_ram_sp_tiled`` gives these per-column ports and places one
+``fakeram7_64x256`` per column. The load path reads every column at one
 address and is unchanged.
 
 The cut splits every aligned input word into at most two segments as before,
@@ -296,6 +300,12 @@ information bits and position ``K`` lies in a later tile, or when a parity run
 ends the codeword. Complete tiles are written at once. Untransmitted positions
 inside a tile are written as zero, and tiles that hold no transmitted position
 are never written, because the load path fills both.
+
+A run of length 0 is no run. Its source selects no slot, writes nothing and
+leaves the open tile alone, so a source is valid only when its run is longer
+than 0, not whenever its segment is. This matters in a word whose segment 0
+carries only parity: ``I0`` is then empty while ``P0`` of the word before
+places parity of the same codeword in the same cycle.
 
 Every slot has an open tile register (256 bits, its tile number and a valid
 bit). It holds the codeword's last tile while that tile is incomplete. A run
@@ -384,8 +394,17 @@ its first parity run in cycle ``t + 1``. The rotator needs no knowledge of
    * - Open tile per slot
      - 256 + 8 + 1 bits
 
-The cut is unchanged apart from its outputs. ``ig_gs_overflow_*`` comes from
-the cut alone, because nothing downstream can overrun.
+The cut keeps its segments, slot allocation and overflow check. It now hands
+its runs to the sources by segment, not to engines in turn, and its
+shared-gap flag is computed on tiles. The flag tells an information run that
+ends the information bits whether position ``K`` lies in the same tile
+(``(K - s - 1) div 64 = K div 64``). Computed on RAM words, as before, it
+would keep a complete tile open. For example, at ``ZMAX=64`` with ``Z = 16``,
+``N_b = 49``, ``M_b = 4`` (``K = 720``), ``p = 0`` and ``s = 40`` the
+information bits end at 679 in tile 10, and ``K`` is in tile 11. Both are in
+RAM word 2, so a flag on RAM words would leave tile 10 open and merge it into
+tile 11. ``ig_gs_overflow_*`` comes from the cut alone, because nothing
+downstream can overrun.
 
 Aborts and reset
 ~~~~~~~~~~~~~~~~

@@ -8,7 +8,9 @@ R4), and a review of the decoder's shorter slot turnaround, a scheduler
 test and the decoder unit tests added D1 to D4. Moving the scheduler's grants
 one boundary ahead, so that it can announce a codeword's last iteration, added
 S1 to S4, and a test of a code slot open against a grant added C1. Tests written to
-close coverage gaps added C2. The table keeps each failing case, its severity, the fix that is now in
+close coverage gaps added C2. The ingest write path that writes whole tiles
+in place of the assembly engines was reviewed the same way, and added W1 to W5.
+The table keeps each failing case, its severity, the fix that is now in
 the design, and the test or run that covers it. The status column says whether
 that test or run exists and passes in this tree, as run with the make target
 named in the README.
@@ -61,8 +63,9 @@ named in the README.
      - A line word crosses a RAM word of a single-port slot memory with no
        write mask, so two accesses are needed in one cycle.
      - High
-     - Two assembly registers, one per filling codeword, and whole-word writes.
-       A RAM word holds more than 144 LLRs.
+     - Each slot memory is split into 256-bit columns with a port each, and
+       ingest writes whole 64-position tiles. A run of the line word fills at
+       most four consecutive tiles, which fall in four different columns.
      - ``test_lane_offsets_full_rate``
      - passes
    * - 5
@@ -142,10 +145,10 @@ named in the README.
        is 144 bits and completes four RAM words in one input word, so two
        engines overflow with free slots at any queue depth.
      - High
-     - Four assembly engines that take codewords in turn, each with a
-       five-word write queue, sized for the worst legal geometry (a full
-       codeword carries at least 144 bits), and an assertion that no queue
-       overruns while a slot is free.
+     - Tiles are written from four run sources, each in the cycle it is
+       placed, with parity runs one cycle late so that no two sources name one
+       slot in a cycle. There is no write queue to overrun, and the ingest
+       checker asserts one access per slot column per cycle.
      - ``test_shortening_sweep`` (``test_shortening_sweep_full`` for every
        RAM offset)
      - ``test_shortening_sweep`` passes
@@ -270,3 +273,53 @@ named in the README.
      - ``test_tag_reuse_after_delivery``; ``test_abort_after_delivery`` for
        the count
      - both fail (listed)
+   * - W1
+     - The cut's shared-gap flag compares RAM words, not tiles. At
+       ``ZMAX=64`` with ``Z = 16``, ``N_b = 49``, ``M_b = 4``, ``K = 720``,
+       ``p = 0`` and ``s = 40`` the information bits end at 679 in tile 10
+       and ``K`` lies in tile 11 of the same RAM word. Tile 10 would be kept
+       open and ORed into tile 11.
+     - Medium
+     - The flag is ``(K - s - 1) div 64 = K div 64``, computed on tiles.
+     - ``make ingest-sweep``; ``test_shortening_sweep``
+     - PENDING
+   * - W2
+     - An empty run clears the open tile. With the rate-0.81 code at
+       ``Z = 64`` (``K = 3328``), ``p = 0`` and ``s = 128``, segment 0 of word
+       23 is parity only, so ``I0`` is empty while ``P0`` of word 22, which
+       left tile 53 open, names the same slot. Positions 3392 to 3439 become 0.
+     - Medium
+     - A source is valid only when its run is longer than 0. An empty run
+       selects no slot and leaves the open tile alone, and a merge is gated by
+       the open tile's valid bit.
+     - ``make ingest-sweep``; ``test_burst_mix``; the checker's assertion that
+       no slot has two sources in a cycle
+     - PENDING
+   * - W3
+     - ``nh_ram_sp_tiled`` maps each column by the rule of ``nh_ram_sp``, but
+       a column of 16 words of 256 bits holds exactly 4,096 bits and so would
+       be built from flops, 131 kbit at ``ZMAX=64``.
+     - Low
+     - The wrapper places one ``fakeram7_64x256`` per column, and the flop
+       limit applies to the whole array.
+     - ``make syn-nh_ig-64`` (macro count in the synthesis report)
+     - PENDING
+   * - W4
+     - The evidence for the bound had gaps. The sweep took puncturing below 64
+       only, with no reason why larger values reduce to those, and ran only at
+       ``ZMAX=64``, so the mapping of a window onto columns and RAM words at 8
+       and 16 tiles per word was not checked in CI.
+     - Low
+     - The design description gives the reduction of larger puncturing, and
+       the sweep checks the column and RAM word mapping at ``ZMAX`` of 64, 128
+       and 256.
+     - ``make ingest-sweep``
+     - PENDING
+   * - W5
+     - Rows 4 and R2 of this table and the coverage exclusions of the ingest
+       overrun guard still described the write queues of the assembly engines.
+     - Low
+     - Rows 4 and R2 describe the tile writes, and the exclusions of the
+       overrun guard are gone with the guard.
+     - ``make coverage``
+     - PENDING
