@@ -149,6 +149,17 @@ equiv-dc-links:
 
 .PHONY: equiv-dc-links
 
+# the ingest write path over its geometry classes on a cycle model, then each
+# deliberate fault of the model, which the sweep must catch
+INGEST_SWEEP_FAULTS := gap-on-words empty-run-clears parity-same-cycle
+SWEEP_JOBS ?= 2
+
+ingest-sweep:
+	$(PYTHON) dv/units/ig/sweep.py --jobs $(SWEEP_JOBS)
+	$(foreach fault,$(INGEST_SWEEP_FAULTS),$(PYTHON) dv/units/ig/sweep.py --jobs $(SWEEP_JOBS) --fault $(fault) &&) true
+
+.PHONY: ingest-sweep
+
 # formal proofs at small sizes, and the deliberate faults that each must catch
 FORMAL_JOBS ?= 2
 
@@ -189,7 +200,7 @@ SYN_ZMAX := 256
 SYN_UNIT_ZMAX := 64
 SYN_JOBS ?= 2
 SYN_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
-SYN_IG_PARTS := nh_ig_asm
+SYN_IG_PARTS := nh_ig_place nh_ig_write
 SYN_UNITS := nh_co nh_gs nh_ro nh_rg nh_ct nh_sc
 SYN_WORK := $(abspath $(BUILD)/syn)
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \

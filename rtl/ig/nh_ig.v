@@ -1,8 +1,9 @@
-// Ingest. The cut splits the aligned payload into codewords and hands them in
-// turn to four assembly engines, which write whole RAM words into the
-// codeword's slot memory. Complete slots are offered to the scheduler in
-// allocation order, and the decoder loads admitted slots through the fill
-// path that restores punctured and shortened positions.
+// Ingest. The cut splits the aligned payload into codewords, and four run
+// sources place each word's information runs at once and its parity runs one
+// cycle later, writing whole 64-position tiles into the slot memories.
+// Complete slots are offered to the scheduler in allocation order, and the
+// decoder loads admitted slots through the fill path that restores punctured
+// and shortened positions.
 module nh_ig #(
     parameter ZMAX = 64
 ) (
@@ -35,9 +36,20 @@ module nh_ig #(
 
   `include "nh_defs.vh"
 
-  localparam ENGINES = 4;
+  localparam SEGMENTS = 2;
+  localparam SOURCES = 4;
   localparam STATE_W = 2;
-  localparam POS_W = ZLOG_MAX + 2 + IWORD_W;
+  localparam POS_LOG = ZLOG_MAX + 2;
+  localparam POS_W = POS_LOG + IWORD_W;
+  localparam TILE_W = 64 * LLR_W;
+  localparam GROUP_W = POS_W - 6;
+  localparam COLUMNS = ING_POS / 64;
+  localparam WINDOW_TILES = 4;
+
+  // Sources 0 and 2 take the information runs of segments 0 and 1, sources
+  // 1 and 3 their parity runs.
+  localparam P0 = 1;
+  localparam P1 = 3;
 
   input wire clk;
   input wire rst_n;
@@ -72,22 +84,20 @@ module nh_ig #(
   wire [ISLOT_W-1:0] ig_alloc_slot1;
   wire [CWD_W-1:0] ig_alloc_cwd0;
   wire [CWD_W-1:0] ig_alloc_cwd1;
-  wire [ENGINES-1:0] ig_cmd_valid;
-  wire [ENGINES-1:0] ig_cmd_fresh;
-  wire [ENGINES*ISLOT_W-1:0] ig_cmd_slot;
-  wire [ENGINES*TAG_W-1:0] ig_cmd_tag;
-  wire [ENGINES*LANE_W-1:0] ig_cmd_info_len;
-  wire [ENGINES*LANE_W-1:0] ig_cmd_info_lane;
-  wire [ENGINES*POS_W-1:0] ig_cmd_info_pos;
-  wire [ENGINES*LANE_W-1:0] ig_cmd_par_len;
-  wire [ENGINES*LANE_W-1:0] ig_cmd_par_lane;
-  wire [ENGINES*POS_W-1:0] ig_cmd_par_pos;
-  wire [ENGINES-1:0] ig_cmd_info_done;
-  wire [ENGINES-1:0] ig_cmd_gap_shared;
-  wire [ENGINES-1:0] ig_cmd_cw_done;
+  wire [SEGMENTS-1:0] ig_cmd_valid;
+  wire [SEGMENTS-1:0] ig_cmd_fresh;
+  wire [SEGMENTS*ISLOT_W-1:0] ig_cmd_slot;
+  wire [TAG_W-1:0] ig_cmd_tag;
+  wire [SEGMENTS*LANE_W-1:0] ig_cmd_info_len;
+  wire [SEGMENTS*LANE_W-1:0] ig_cmd_info_lane;
+  wire [SEGMENTS*POS_W-1:0] ig_cmd_info_pos;
+  wire [SEGMENTS*LANE_W-1:0] ig_cmd_par_len;
+  wire [SEGMENTS*LANE_W-1:0] ig_cmd_par_lane;
+  wire [SEGMENTS*POS_W-1:0] ig_cmd_par_pos;
+  wire [SEGMENTS-1:0] ig_cmd_info_done;
+  wire [SEGMENTS-1:0] ig_cmd_gap_shared;
+  wire [SEGMENTS-1:0] ig_cmd_cw_done;
   wire [WORD_W-1:0] ig_cmd_llr;
-  wire cut_overflow_valid;
-  wire [TAG_W-1:0] cut_overflow_tag;
 
   nh_ig_cut #(
       .ZMAX(ZMAX)
@@ -107,8 +117,8 @@ module nh_ig #(
       .ig_alloc_slot1      (ig_alloc_slot1),
       .ig_alloc_cwd0       (ig_alloc_cwd0),
       .ig_alloc_cwd1       (ig_alloc_cwd1),
-      .ig_gs_overflow_valid(cut_overflow_valid),
-      .ig_gs_overflow_tag  (cut_overflow_tag),
+      .ig_gs_overflow_valid(ig_gs_overflow_valid),
+      .ig_gs_overflow_tag  (ig_gs_overflow_tag),
       .ig_cmd_valid        (ig_cmd_valid),
       .ig_cmd_fresh        (ig_cmd_fresh),
       .ig_cmd_slot         (ig_cmd_slot),
@@ -125,80 +135,175 @@ module nh_ig #(
       .ig_cmd_llr          (ig_cmd_llr)
   );
 
-  // assembly engines
-  wire [ENGINES-1:0] ig_wr_valid;
-  wire [ENGINES*ISLOT_W-1:0] ig_wr_slot;
-  wire [ENGINES*IWORD_W-1:0] ig_wr_addr;
-  wire [ENGINES*ING_RAM_W-1:0] ig_wr_data;
-  wire [ENGINES-1:0] ig_wr_last;
-  wire [ENGINES-1:0] ig_wq_overrun;
-  wire [ENGINES-1:0] ig_ovr_valid;
-  wire [ENGINES*TAG_W-1:0] ig_ovr_tag;
-  wire [ENGINES-1:0] ig_ovr_ack;
+  // Runs of length 0 are no runs. They select no slot and leave the open tile
+  // alone, because the other source of the same codeword may hold it.
+  wire [SEGMENTS-1:0] info_run;
+  wire [SEGMENTS-1:0] par_run;
+  wire [SEGMENTS-1:0] par_fresh;
+  wire [SEGMENTS-1:0] info_ends;
 
-  genvar e;
+  genvar g;
   generate
-    for (e = 0; e < ENGINES; e = e + 1) begin : g_asm
-      nh_ig_asm #(
+    for (g = 0; g < SEGMENTS; g = g + 1) begin : g_segment
+      wire info_empty = ig_cmd_info_len[g*LANE_W+:LANE_W] == {LANE_W{1'b0}};
+      wire par_empty = ig_cmd_par_len[g*LANE_W+:LANE_W] == {LANE_W{1'b0}};
+
+      assign info_run[g]  = ig_cmd_valid[g] && !info_empty;
+      assign par_run[g]   = ig_cmd_valid[g] && !par_empty;
+      assign par_fresh[g] = ig_cmd_fresh[g] && info_empty;
+      assign info_ends[g] = ig_cmd_info_done[g] && !ig_cmd_gap_shared[g];
+    end
+  endgenerate
+
+  // Parity runs wait one word, so that the sources of a cycle are the
+  // information runs of one word and the parity runs of the word before.
+  reg [SEGMENTS-1:0] ig_par_valid_q;
+  reg [SEGMENTS-1:0] ig_par_fresh_q;
+  reg [SEGMENTS*ISLOT_W-1:0] ig_par_slot_q;
+  reg [TAG_W-1:0] ig_par_tag_q;
+  reg [SEGMENTS*LANE_W-1:0] ig_par_len_q;
+  reg [SEGMENTS*LANE_W-1:0] ig_par_lane_q;
+  reg [SEGMENTS*POS_W-1:0] ig_par_pos_q;
+  reg [SEGMENTS-1:0] ig_par_cw_done_q;
+  reg [WORD_W-1:0] ig_par_llr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ig_par_valid_q <= {SEGMENTS{1'b0}};
+    else ig_par_valid_q <= par_run & {SEGMENTS{!gs_tag_aborted[ig_cmd_tag]}};
+  end
+
+  always @(posedge clk) begin
+    if (|par_run) begin
+      ig_par_fresh_q <= par_fresh;
+      ig_par_slot_q <= ig_cmd_slot;
+      ig_par_tag_q <= ig_cmd_tag;
+      ig_par_len_q <= ig_cmd_par_len;
+      ig_par_lane_q <= ig_cmd_par_lane;
+      ig_par_pos_q <= ig_cmd_par_pos;
+      ig_par_cw_done_q <= ig_cmd_cw_done;
+      ig_par_llr_q <= ig_cmd_llr;
+    end
+  end
+
+  // run sources
+  wire [SOURCES-1:0] run_valid;
+  wire [SOURCES-1:0] run_fresh;
+  wire [SOURCES*ISLOT_W-1:0] run_slot;
+  wire [SOURCES*TAG_W-1:0] run_tag;
+  wire [SOURCES*LANE_W-1:0] run_len;
+  wire [SOURCES*LANE_W-1:0] run_lane;
+  wire [SOURCES*POS_W-1:0] run_pos;
+  wire [SOURCES-1:0] run_ends;
+  wire [SOURCES-1:0] run_cw_done;
+  wire [SOURCES*WORD_W-1:0] run_llr;
+
+  generate
+    for (g = 0; g < SEGMENTS; g = g + 1) begin : g_runs
+      localparam INFO = 2 * g;
+      localparam PAR = 2 * g + 1;
+
+      assign run_valid[INFO] = info_run[g];
+      assign run_fresh[INFO] = ig_cmd_fresh[g];
+      assign run_slot[INFO*ISLOT_W+:ISLOT_W] = ig_cmd_slot[g*ISLOT_W+:ISLOT_W];
+      assign run_tag[INFO*TAG_W+:TAG_W] = ig_cmd_tag;
+      assign run_len[INFO*LANE_W+:LANE_W] = ig_cmd_info_len[g*LANE_W+:LANE_W];
+      assign run_lane[INFO*LANE_W+:LANE_W] = ig_cmd_info_lane[g*LANE_W+:LANE_W];
+      assign run_pos[INFO*POS_W+:POS_W] = ig_cmd_info_pos[g*POS_W+:POS_W];
+      assign run_ends[INFO] = info_ends[g];
+      assign run_cw_done[INFO] = 1'b0;
+      assign run_llr[INFO*WORD_W+:WORD_W] = ig_cmd_llr;
+
+      assign run_valid[PAR] = ig_par_valid_q[g];
+      assign run_fresh[PAR] = ig_par_fresh_q[g];
+      assign run_slot[PAR*ISLOT_W+:ISLOT_W] = ig_par_slot_q[g*ISLOT_W+:ISLOT_W];
+      assign run_tag[PAR*TAG_W+:TAG_W] = ig_par_tag_q;
+      assign run_len[PAR*LANE_W+:LANE_W] = ig_par_len_q[g*LANE_W+:LANE_W];
+      assign run_lane[PAR*LANE_W+:LANE_W] = ig_par_lane_q[g*LANE_W+:LANE_W];
+      assign run_pos[PAR*POS_W+:POS_W] = ig_par_pos_q[g*POS_W+:POS_W];
+      assign run_ends[PAR] = ig_par_cw_done_q[g];
+      assign run_cw_done[PAR] = ig_par_cw_done_q[g];
+      assign run_llr[PAR*WORD_W+:WORD_W] = ig_par_llr_q;
+    end
+  endgenerate
+
+  wire [SOURCES-1:0] ig_open_valid;
+  wire [SOURCES*ISLOT_W-1:0] ig_open_slot;
+  wire [SOURCES-1:0] ig_open_merge;
+  wire [SOURCES*GROUP_W-1:0] ig_open_first;
+  wire [SOURCES-1:0] ig_open_hit;
+  wire [SOURCES*GROUP_W-1:0] ig_open_rtile;
+  wire [SOURCES*TILE_W-1:0] ig_open_rdata;
+  wire [SOURCES-1:0] ig_open_keep;
+  wire [SOURCES*GROUP_W-1:0] ig_open_tile;
+  wire [SOURCES*TILE_W-1:0] ig_open_wdata;
+  wire [SOURCES-1:0] ig_tile_valid;
+  wire [SOURCES*ISLOT_W-1:0] ig_tile_slot;
+  wire [SOURCES*GROUP_W-1:0] ig_tile_first;
+  wire [SOURCES*WINDOW_TILES-1:0] ig_tile_mask;
+  wire [SOURCES-1:0] ig_tile_done;
+  wire [SOURCES*WINDOW_TILES*TILE_W-1:0] ig_tile_data;
+
+  generate
+    for (g = 0; g < SOURCES; g = g + 1) begin : g_source
+      nh_ig_place #(
           .ZMAX(ZMAX)
-      ) u_asm (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .ig_cmd_valid     (ig_cmd_valid[e]),
-          .ig_cmd_fresh     (ig_cmd_fresh[e]),
-          .ig_cmd_slot      (ig_cmd_slot[e*ISLOT_W+:ISLOT_W]),
-          .ig_cmd_tag       (ig_cmd_tag[e*TAG_W+:TAG_W]),
-          .ig_cmd_info_len  (ig_cmd_info_len[e*LANE_W+:LANE_W]),
-          .ig_cmd_info_lane (ig_cmd_info_lane[e*LANE_W+:LANE_W]),
-          .ig_cmd_info_pos  (ig_cmd_info_pos[e*POS_W+:POS_W]),
-          .ig_cmd_par_len   (ig_cmd_par_len[e*LANE_W+:LANE_W]),
-          .ig_cmd_par_lane  (ig_cmd_par_lane[e*LANE_W+:LANE_W]),
-          .ig_cmd_par_pos   (ig_cmd_par_pos[e*POS_W+:POS_W]),
-          .ig_cmd_info_done (ig_cmd_info_done[e]),
-          .ig_cmd_gap_shared(ig_cmd_gap_shared[e]),
-          .ig_cmd_cw_done   (ig_cmd_cw_done[e]),
-          .ig_cmd_llr       (ig_cmd_llr),
-          .gs_tag_aborted   (gs_tag_aborted),
-          .ig_wr_valid      (ig_wr_valid[e]),
-          .ig_wr_slot       (ig_wr_slot[e*ISLOT_W+:ISLOT_W]),
-          .ig_wr_addr       (ig_wr_addr[e*IWORD_W+:IWORD_W]),
-          .ig_wr_data       (ig_wr_data[e*ING_RAM_W+:ING_RAM_W]),
-          .ig_wr_last       (ig_wr_last[e]),
-          .ig_wq_overrun    (ig_wq_overrun[e]),
-          .ig_ovr_valid     (ig_ovr_valid[e]),
-          .ig_ovr_tag       (ig_ovr_tag[e*TAG_W+:TAG_W]),
-          .ig_ovr_ack       (ig_ovr_ack[e])
+      ) u_place (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ig_run_valid  (run_valid[g]),
+          .ig_run_fresh  (run_fresh[g]),
+          .ig_run_slot   (run_slot[g*ISLOT_W+:ISLOT_W]),
+          .ig_run_tag    (run_tag[g*TAG_W+:TAG_W]),
+          .ig_run_len    (run_len[g*LANE_W+:LANE_W]),
+          .ig_run_lane   (run_lane[g*LANE_W+:LANE_W]),
+          .ig_run_pos    (run_pos[g*POS_W+:POS_W]),
+          .ig_run_ends   (run_ends[g]),
+          .ig_run_cw_done(run_cw_done[g]),
+          .ig_run_llr    (run_llr[g*WORD_W+:WORD_W]),
+          .gs_tag_aborted(gs_tag_aborted),
+          .ig_open_valid (ig_open_valid[g]),
+          .ig_open_slot  (ig_open_slot[g*ISLOT_W+:ISLOT_W]),
+          .ig_open_merge (ig_open_merge[g]),
+          .ig_open_first (ig_open_first[g*GROUP_W+:GROUP_W]),
+          .ig_open_hit   (ig_open_hit[g]),
+          .ig_open_rdata (ig_open_rdata[g*TILE_W+:TILE_W]),
+          .ig_open_keep  (ig_open_keep[g]),
+          .ig_open_tile  (ig_open_tile[g*GROUP_W+:GROUP_W]),
+          .ig_open_wdata (ig_open_wdata[g*TILE_W+:TILE_W]),
+          .ig_tile_valid (ig_tile_valid[g]),
+          .ig_tile_slot  (ig_tile_slot[g*ISLOT_W+:ISLOT_W]),
+          .ig_tile_first (ig_tile_first[g*GROUP_W+:GROUP_W]),
+          .ig_tile_mask  (ig_tile_mask[g*WINDOW_TILES+:WINDOW_TILES]),
+          .ig_tile_done  (ig_tile_done[g]),
+          .ig_tile_data  (ig_tile_data[g*WINDOW_TILES*TILE_W+:WINDOW_TILES*TILE_W])
       );
     end
   endgenerate
 
-  // Overflows of the cut go out at once, because a line of one-word bursts
-  // can raise one every cycle. Engine reports wait for a quiet cycle and are
-  // taken lowest engine first.
-  reg [ENGINES-1:0] ovr_ack;
-  reg [TAG_W-1:0] ovr_tag;
-  integer n;
-
-  always @* begin
-    ovr_ack = {ENGINES{1'b0}};
-    ovr_tag = cut_overflow_tag;
-    for (n = ENGINES - 1; n >= 0; n = n - 1) begin
-      if (ig_ovr_valid[n]) begin
-        ovr_ack = {ENGINES{1'b0}};
-        ovr_ack[n] = !cut_overflow_valid;
-        if (!cut_overflow_valid) ovr_tag = ig_ovr_tag[n*TAG_W+:TAG_W];
-      end
-    end
-  end
-
-  assign ig_ovr_ack = ovr_ack;
-  assign ig_gs_overflow_valid = cut_overflow_valid || |ig_ovr_valid;
-  assign ig_gs_overflow_tag = ovr_tag;
+  // open tiles
+  nh_ig_open #(
+      .ZMAX   (ZMAX),
+      .SOURCES(SOURCES)
+  ) u_open (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ig_open_valid(ig_open_valid),
+      .ig_open_slot (ig_open_slot),
+      .ig_open_keep (ig_open_keep),
+      .ig_open_tile (ig_open_tile),
+      .ig_open_wdata(ig_open_wdata),
+      .ig_open_hit  (ig_open_hit),
+      .ig_open_rtile(ig_open_rtile),
+      .ig_open_rdata(ig_open_rdata)
+  );
 
   // slot states
   wire [ING_SLOTS*STATE_W-1:0] ig_slot_state;
   wire [ING_SLOTS*CWD_W-1:0] ig_slot_cwd;
-  wire [ENGINES-1:0] ig_done_valid = ig_wr_valid & ig_wr_last;
+  wire [SEGMENTS-1:0] ig_done_valid = {ig_tile_valid[P1] && ig_tile_done[P1],
+      ig_tile_valid[P0] && ig_tile_done[P0]};
+  wire [SEGMENTS*ISLOT_W-1:0] ig_done_slot = {ig_tile_slot[P1*ISLOT_W+:ISLOT_W],
+      ig_tile_slot[P0*ISLOT_W+:ISLOT_W]};
 
   nh_ig_slots #(
       .ZMAX(ZMAX)
@@ -211,7 +316,7 @@ module nh_ig #(
       .ig_alloc_cwd0      (ig_alloc_cwd0),
       .ig_alloc_cwd1      (ig_alloc_cwd1),
       .ig_done_valid      (ig_done_valid),
-      .ig_done_slot       (ig_wr_slot),
+      .ig_done_slot       (ig_done_slot),
       .gs_tag_aborted     (gs_tag_aborted),
       .sc_ig_admit        (sc_ig_admit),
       .dc_ig_release_valid(dc_ig_release_valid),
@@ -228,52 +333,41 @@ module nh_ig #(
   );
 
   // slot memories
-  wire [ING_SLOTS-1:0] ram_ce;
-  wire [ING_SLOTS-1:0] ram_we;
-  wire [ING_SLOTS*IWORD_W-1:0] ram_addr;
+  wire [ING_SLOTS*COLUMNS-1:0] ram_ce;
+  wire [ING_SLOTS*COLUMNS-1:0] ram_we;
+  wire [ING_SLOTS*COLUMNS*IWORD_W-1:0] ram_addr;
   wire [ING_SLOTS*ING_RAM_W-1:0] ram_wdata;
   wire [ING_SLOTS*ING_RAM_W-1:0] ram_rdata;
 
-  // A filling slot belongs to one engine and the decoder reads only admitted
-  // slots, so at most one request selects a slot memory and an AND-OR select
-  // is enough.
+  nh_ig_write #(
+      .ZMAX   (ZMAX),
+      .SOURCES(SOURCES)
+  ) u_write (
+      .ig_tile_valid (ig_tile_valid),
+      .ig_tile_slot  (ig_tile_slot),
+      .ig_tile_first (ig_tile_first),
+      .ig_tile_mask  (ig_tile_mask),
+      .ig_tile_data  (ig_tile_data),
+      .dc_ig_rd_valid(dc_ig_rd_valid),
+      .dc_ig_rd_slot (dc_ig_rd_slot),
+      .dc_ig_rd_word (dc_ig_rd_word),
+      .ig_ram_ce     (ram_ce),
+      .ig_ram_we     (ram_we),
+      .ig_ram_addr   (ram_addr),
+      .ig_ram_wdata  (ram_wdata)
+  );
+
   genvar s;
   generate
     for (s = 0; s < ING_SLOTS; s = s + 1) begin : g_slot
-      localparam [ISLOT_W-1:0] SLOT = s;
-      reg write;
-      reg [IWORD_W-1:0] write_addr;
-      reg [ING_RAM_W-1:0] write_data;
-      reg hit;
-      integer m;
-
-      always @* begin
-        write = 1'b0;
-        write_addr = {IWORD_W{1'b0}};
-        write_data = {ING_RAM_W{1'b0}};
-        for (m = 0; m < ENGINES; m = m + 1) begin
-          hit = ig_wr_valid[m] && ig_wr_slot[m*ISLOT_W+:ISLOT_W] == SLOT;
-          write = write || hit;
-          write_addr = write_addr | ({IWORD_W{hit}} & ig_wr_addr[m*IWORD_W+:IWORD_W]);
-          write_data = write_data | ({ING_RAM_W{hit}} & ig_wr_data[m*ING_RAM_W+:ING_RAM_W]);
-        end
-      end
-
-      wire read = dc_ig_rd_valid && dc_ig_rd_slot == SLOT;
-
-      assign ram_ce[s] = write || read;
-      assign ram_we[s] = write;
-      assign ram_addr[s*IWORD_W+:IWORD_W] = write ? write_addr : dc_ig_rd_word;
-      assign ram_wdata[s*ING_RAM_W+:ING_RAM_W] = write_data;
-
-      nh_ram_sp #(
-          .DEPTH(ING_DEPTH),
-          .WIDTH(ING_RAM_W)
+      nh_ram_sp_tiled #(
+          .DEPTH  (ING_DEPTH),
+          .COLUMNS(COLUMNS)
       ) u_ram (
           .clk  (clk),
-          .ce   (ram_ce[s]),
-          .we   (ram_we[s]),
-          .addr (ram_addr[s*IWORD_W+:IWORD_W]),
+          .ce   (ram_ce[s*COLUMNS+:COLUMNS]),
+          .we   (ram_we[s*COLUMNS+:COLUMNS]),
+          .addr (ram_addr[s*COLUMNS*IWORD_W+:COLUMNS*IWORD_W]),
           .wdata(ram_wdata[s*ING_RAM_W+:ING_RAM_W]),
           .rdata(ram_rdata[s*ING_RAM_W+:ING_RAM_W])
       );

@@ -1,9 +1,9 @@
 // Codeword cut of the aligned payload. We count transmitted bits per codeword
 // from the burst context and split every word into at most two segments, the
 // codeword that continues from lane 0 and the one that starts after it. Each
-// segment takes a slot when it starts and is handed as an information run
-// and a parity run to its codeword's assembly engine. New codewords take the
-// four engines in turn.
+// segment takes a slot when it starts and leaves as a command with an
+// information run and a parity run, segment 0 on command 0 and segment 1 on
+// command 1.
 module nh_ig_cut #(
     parameter ZMAX = 64
 ) (
@@ -43,8 +43,8 @@ module nh_ig_cut #(
   `include "nh_defs.vh"
 
   localparam POS_LOG = ZLOG_MAX + 2;
-  localparam ENGINES = 4;
-  localparam ENGINE_W = 2;
+  localparam TILE_LOG = 6;
+  localparam SEGMENTS = 2;
   localparam POS_W = POS_LOG + IWORD_W;
   localparam [CW_W-1:0] WORD_LANES = LANES;
 
@@ -65,19 +65,19 @@ module nh_ig_cut #(
   output wire [CWD_W-1:0] ig_alloc_cwd1;
   output reg ig_gs_overflow_valid;
   output reg [TAG_W-1:0] ig_gs_overflow_tag;
-  output reg [ENGINES-1:0] ig_cmd_valid;
-  output reg [ENGINES-1:0] ig_cmd_fresh;
-  output reg [ENGINES*ISLOT_W-1:0] ig_cmd_slot;
-  output reg [ENGINES*TAG_W-1:0] ig_cmd_tag;
-  output reg [ENGINES*LANE_W-1:0] ig_cmd_info_len;
-  output reg [ENGINES*LANE_W-1:0] ig_cmd_info_lane;
-  output reg [ENGINES*POS_W-1:0] ig_cmd_info_pos;
-  output reg [ENGINES*LANE_W-1:0] ig_cmd_par_len;
-  output reg [ENGINES*LANE_W-1:0] ig_cmd_par_lane;
-  output reg [ENGINES*POS_W-1:0] ig_cmd_par_pos;
-  output reg [ENGINES-1:0] ig_cmd_info_done;
-  output reg [ENGINES-1:0] ig_cmd_gap_shared;
-  output reg [ENGINES-1:0] ig_cmd_cw_done;
+  output reg [SEGMENTS-1:0] ig_cmd_valid;
+  output reg [SEGMENTS-1:0] ig_cmd_fresh;
+  output reg [SEGMENTS*ISLOT_W-1:0] ig_cmd_slot;
+  output reg [TAG_W-1:0] ig_cmd_tag;
+  output reg [SEGMENTS*LANE_W-1:0] ig_cmd_info_len;
+  output reg [SEGMENTS*LANE_W-1:0] ig_cmd_info_lane;
+  output reg [SEGMENTS*POS_W-1:0] ig_cmd_info_pos;
+  output reg [SEGMENTS*LANE_W-1:0] ig_cmd_par_len;
+  output reg [SEGMENTS*LANE_W-1:0] ig_cmd_par_lane;
+  output reg [SEGMENTS*POS_W-1:0] ig_cmd_par_pos;
+  output reg [SEGMENTS-1:0] ig_cmd_info_done;
+  output reg [SEGMENTS-1:0] ig_cmd_gap_shared;
+  output reg [SEGMENTS-1:0] ig_cmd_cw_done;
   output reg [WORD_W-1:0] ig_cmd_llr;
 
   integer i;
@@ -173,8 +173,8 @@ module nh_ig_cut #(
       ig_ntx_last_s2 <= ctx_n - ctx_p - ctx_s_last;
       ig_kinf_full_s2 <= k_less_s - ctx_p;
       ig_kinf_last_s2 <= k_less_s_last - ctx_p;
-      ig_gap_full_s2 <= ((k_less_s - 1'b1) >> POS_LOG) == (ctx_k >> POS_LOG);
-      ig_gap_last_s2 <= ((k_less_s_last - 1'b1) >> POS_LOG) == (ctx_k >> POS_LOG);
+      ig_gap_full_s2 <= ((k_less_s - 1'b1) >> TILE_LOG) == (ctx_k >> TILE_LOG);
+      ig_gap_last_s2 <= ((k_less_s_last - 1'b1) >> TILE_LOG) == (ctx_k >> TILE_LOG);
     end
   end
 
@@ -184,13 +184,11 @@ module nh_ig_cut #(
   reg cw_open_q;
   reg [IDX_W-1:0] cw_idx_q;
   reg [ISLOT_W-1:0] cw_slot_q;
-  reg [ENGINE_W-1:0] cw_engine_q;
   reg cw_gap_q;
   reg [CW_W-1:0] cw_rem_q;
   reg [CW_W-1:0] cw_info_rem_q;
   reg [CW_W-1:0] cw_info_pos_q;
   reg [CW_W-1:0] cw_par_pos_q;
-  reg [ENGINE_W-1:0] engine_next_q;
 
   wire word_go = ig_valid_s2 && !gs_tag_aborted[ig_tag_s2] && (ig_first_s2 || burst_active_q);
   wire [IDX_W-1:0] count_less_one = ig_count_s2 - 1'b1;
@@ -260,8 +258,6 @@ module nh_ig_cut #(
   wire seg1_take = seg1_need && !seg0_overflow && !seg1_overflow;
   wire [ISLOT_W-1:0] seg0_slot = seg0_open ? cw_slot_q : free_first;
   wire [ISLOT_W-1:0] seg1_slot = seg0_need ? free_second : free_first;
-  wire [ENGINE_W-1:0] seg0_engine = seg0_open ? cw_engine_q : engine_next_q;
-  wire [ENGINE_W-1:0] seg1_engine = seg0_engine + 1'b1;
   wire seg0_go = word_go && !seg0_overflow;
 
   // descriptors of new codewords
@@ -298,13 +294,11 @@ module nh_ig_cut #(
       cw_open_q <= 1'b0;
       cw_idx_q <= {IDX_W{1'b0}};
       cw_slot_q <= {ISLOT_W{1'b0}};
-      cw_engine_q <= {ENGINE_W{1'b0}};
       cw_gap_q <= 1'b0;
       cw_rem_q <= {CW_W{1'b0}};
       cw_info_rem_q <= {CW_W{1'b0}};
       cw_info_pos_q <= {CW_W{1'b0}};
       cw_par_pos_q <= {CW_W{1'b0}};
-      engine_next_q <= {ENGINE_W{1'b0}};
       ig_gs_overflow_valid <= 1'b0;
       ig_gs_overflow_tag <= {TAG_W{1'b0}};
     end else begin
@@ -319,9 +313,6 @@ module nh_ig_cut #(
       if (word_go) begin
         burst_tag_q <= ig_tag_s2;
         burst_active_q <= 1'b1;
-        if (seg1_take) engine_next_q <= seg1_engine + 1'b1;
-        else if (seg0_take) engine_next_q <= seg0_engine + 1'b1;
-
         if (seg0_overflow) begin
           burst_active_q <= 1'b0;
           cw_open_q <= 1'b0;
@@ -329,7 +320,6 @@ module nh_ig_cut #(
           cw_open_q <= 1'b1;
           cw_idx_q <= seg0_idx;
           cw_slot_q <= seg0_slot;
-          cw_engine_q <= seg0_engine;
           cw_gap_q <= seg0_gap;
           cw_rem_q <= seg0_rem - WORD_LANES;
           cw_info_rem_q <= seg0_info_rem - seg0_info_len;
@@ -348,7 +338,6 @@ module nh_ig_cut #(
           cw_open_q <= 1'b1;
           cw_idx_q <= seg1_idx;
           cw_slot_q <= seg1_slot;
-          cw_engine_q <= seg1_engine;
           cw_gap_q <= seg1_gap;
           cw_rem_q <= seg1_rem - seg1_len;
           cw_info_rem_q <= seg1_info_rem - seg1_info_len;
@@ -370,73 +359,45 @@ module nh_ig_cut #(
     end
   end
 
-  // engine commands
-  reg [ENGINES-1:0] cmd_valid;
-  reg [ENGINES-1:0] cmd_fresh;
-  reg [ENGINES*ISLOT_W-1:0] cmd_slot;
-  reg [ENGINES*LANE_W-1:0] cmd_info_len;
-  reg [ENGINES*LANE_W-1:0] cmd_info_lane;
-  reg [ENGINES*POS_W-1:0] cmd_info_pos;
-  reg [ENGINES*LANE_W-1:0] cmd_par_len;
-  reg [ENGINES*LANE_W-1:0] cmd_par_lane;
-  reg [ENGINES*POS_W-1:0] cmd_par_pos;
-  reg [ENGINES-1:0] cmd_info_done;
-  reg [ENGINES-1:0] cmd_gap;
-  reg [ENGINES-1:0] cmd_cw_done;
+  // segment commands
+  reg [SEGMENTS-1:0] cmd_valid;
+  reg [SEGMENTS-1:0] cmd_fresh;
+  reg [SEGMENTS*ISLOT_W-1:0] cmd_slot;
+  reg [SEGMENTS*LANE_W-1:0] cmd_info_len;
+  reg [SEGMENTS*LANE_W-1:0] cmd_info_lane;
+  reg [SEGMENTS*POS_W-1:0] cmd_info_pos;
+  reg [SEGMENTS*LANE_W-1:0] cmd_par_len;
+  reg [SEGMENTS*LANE_W-1:0] cmd_par_lane;
+  reg [SEGMENTS*POS_W-1:0] cmd_par_pos;
+  reg [SEGMENTS-1:0] cmd_info_done;
+  reg [SEGMENTS-1:0] cmd_gap;
+  reg [SEGMENTS-1:0] cmd_cw_done;
 
   always @* begin
-    cmd_valid = {ENGINES{1'b0}};
-    cmd_fresh = {ENGINES{1'b0}};
-    cmd_slot = {(ENGINES * ISLOT_W) {1'b0}};
-    cmd_info_len = {(ENGINES * LANE_W) {1'b0}};
-    cmd_info_lane = {(ENGINES * LANE_W) {1'b0}};
-    cmd_info_pos = {(ENGINES * POS_W) {1'b0}};
-    cmd_par_len = {(ENGINES * LANE_W) {1'b0}};
-    cmd_par_lane = {(ENGINES * LANE_W) {1'b0}};
-    cmd_par_pos = {(ENGINES * POS_W) {1'b0}};
-    cmd_info_done = {ENGINES{1'b0}};
-    cmd_gap = {ENGINES{1'b0}};
-    cmd_cw_done = {ENGINES{1'b0}};
-    for (i = 0; i < ENGINES; i = i + 1) begin
-      if (seg0_go && seg0_engine == i[ENGINE_W-1:0]) begin
-        cmd_valid[i] = 1'b1;
-        cmd_fresh[i] = !seg0_open;
-        cmd_slot[i*ISLOT_W+:ISLOT_W] = seg0_slot;
-        cmd_info_len[i*LANE_W+:LANE_W] = seg0_info_len[LANE_W-1:0];
-        cmd_info_pos[i*POS_W+:POS_W] = seg0_info_pos[POS_W-1:0];
-        cmd_par_len[i*LANE_W+:LANE_W] = seg0_par_len[LANE_W-1:0];
-        cmd_par_lane[i*LANE_W+:LANE_W] = seg0_info_len[LANE_W-1:0];
-        cmd_par_pos[i*POS_W+:POS_W] = seg0_par_pos[POS_W-1:0];
-        cmd_info_done[i] = (seg0_info_len != {CW_W{1'b0}}) && (seg0_info_len == seg0_info_rem);
-        cmd_gap[i] = seg0_gap;
-        cmd_cw_done[i] = seg0_ends;
-      end
-      if (seg1_take && seg1_engine == i[ENGINE_W-1:0]) begin
-        cmd_valid[i] = 1'b1;
-        cmd_fresh[i] = 1'b1;
-        cmd_slot[i*ISLOT_W+:ISLOT_W] = seg1_slot;
-        cmd_info_len[i*LANE_W+:LANE_W] = seg1_info_len[LANE_W-1:0];
-        cmd_info_lane[i*LANE_W+:LANE_W] = seg1_lane;
-        cmd_info_pos[i*POS_W+:POS_W] = ig_p_s2[POS_W-1:0];
-        cmd_par_len[i*LANE_W+:LANE_W] = seg1_par_len[LANE_W-1:0];
-        cmd_par_lane[i*LANE_W+:LANE_W] = seg1_par_lane;
-        cmd_par_pos[i*POS_W+:POS_W] = ig_k_s2[POS_W-1:0];
-        cmd_info_done[i] = (seg1_info_len != {CW_W{1'b0}}) && (seg1_info_len == seg1_info_rem);
-        cmd_gap[i] = seg1_gap;
-        cmd_cw_done[i] = seg1_ends;
-      end
-    end
+    cmd_valid = {seg1_take, seg0_go};
+    cmd_fresh = {1'b1, !seg0_open};
+    cmd_slot = {seg1_slot, seg0_slot};
+    cmd_info_len = {seg1_info_len[LANE_W-1:0], seg0_info_len[LANE_W-1:0]};
+    cmd_info_lane = {seg1_lane, {LANE_W{1'b0}}};
+    cmd_info_pos = {ig_p_s2[POS_W-1:0], seg0_info_pos[POS_W-1:0]};
+    cmd_par_len = {seg1_par_len[LANE_W-1:0], seg0_par_len[LANE_W-1:0]};
+    cmd_par_lane = {seg1_par_lane, seg0_info_len[LANE_W-1:0]};
+    cmd_par_pos = {ig_k_s2[POS_W-1:0], seg0_par_pos[POS_W-1:0]};
+    cmd_info_done[0] = (seg0_info_len != {CW_W{1'b0}}) && (seg0_info_len == seg0_info_rem);
+    cmd_info_done[1] = (seg1_info_len != {CW_W{1'b0}}) && (seg1_info_len == seg1_info_rem);
+    cmd_gap = {seg1_gap, seg0_gap};
+    cmd_cw_done = {seg1_ends, seg0_ends};
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ig_cmd_valid <= {ENGINES{1'b0}};
+    if (!rst_n) ig_cmd_valid <= {SEGMENTS{1'b0}};
     else ig_cmd_valid <= cmd_valid;
   end
 
   always @(posedge clk) begin
     ig_cmd_fresh <= cmd_fresh;
     ig_cmd_slot <= cmd_slot;
-    ig_cmd_tag <= {ENGINES{ig_tag_s2}};
+    ig_cmd_tag <= ig_tag_s2;
     ig_cmd_info_len <= cmd_info_len;
     ig_cmd_info_lane <= cmd_info_lane;
     ig_cmd_info_pos <= cmd_info_pos;

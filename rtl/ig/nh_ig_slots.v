@@ -1,6 +1,6 @@
 // Slot states, descriptors and the order in which complete codewords are
 // offered to the scheduler. A slot goes from free to filling when the cut
-// takes it, to waiting when its last RAM word is written, to admitted on
+// takes it, to waiting when its last tile is written, to admitted on
 // sc_ig_admit and back to free on dc_ig_release. An age matrix set at
 // allocation picks the oldest waiting slot, so aborts can free any slot.
 module nh_ig_slots #(
@@ -33,7 +33,7 @@ module nh_ig_slots #(
   `include "nh_defs.vh"
 
   localparam STATE_W = 2;
-  localparam ENGINES = 4;
+  localparam DONE_PORTS = 2;
   localparam [STATE_W-1:0] SLOT_FREE = 2'd0;
   localparam [STATE_W-1:0] SLOT_FILL = 2'd1;
   localparam [STATE_W-1:0] SLOT_WAIT = 2'd2;
@@ -46,8 +46,8 @@ module nh_ig_slots #(
   input wire [ISLOT_W-1:0] ig_alloc_slot1;
   input wire [CWD_W-1:0] ig_alloc_cwd0;
   input wire [CWD_W-1:0] ig_alloc_cwd1;
-  input wire [ENGINES-1:0] ig_done_valid;
-  input wire [ENGINES*ISLOT_W-1:0] ig_done_slot;
+  input wire [DONE_PORTS-1:0] ig_done_valid;
+  input wire [DONE_PORTS*ISLOT_W-1:0] ig_done_slot;
   input wire [BT_DEPTH-1:0] gs_tag_aborted;
   input wire sc_ig_admit;
   input wire dc_ig_release_valid;
@@ -64,7 +64,7 @@ module nh_ig_slots #(
 
   integer i;
   integer j;
-  integer e;
+  integer d;
   genvar k;
 
   reg [STATE_W-1:0] state_q[0:ING_SLOTS-1];
@@ -118,8 +118,8 @@ module nh_ig_slots #(
       take[i] = (ig_alloc_valid[0] && ig_alloc_slot0 == i[ISLOT_W-1:0]) ||
           (ig_alloc_valid[1] && ig_alloc_slot1 == i[ISLOT_W-1:0]);
       done[i] = 1'b0;
-      for (e = 0; e < ENGINES; e = e + 1) begin
-        if (ig_done_valid[e] && ig_done_slot[e*ISLOT_W+:ISLOT_W] == i[ISLOT_W-1:0]) done[i] = 1'b1;
+      for (d = 0; d < DONE_PORTS; d = d + 1) begin
+        if (ig_done_valid[d] && ig_done_slot[d*ISLOT_W+:ISLOT_W] == i[ISLOT_W-1:0]) done[i] = 1'b1;
       end
       admit[i] = sc_ig_admit && head_onehot[i];
       freed[i] = dc_ig_release_valid && dc_ig_release_slot == i[ISLOT_W-1:0];

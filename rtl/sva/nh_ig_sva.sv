@@ -1,18 +1,23 @@
-// Assertions of ingest, bound into every nh_ig and nh_ig_asm
+// Assertions of ingest, bound into every nh_ig and nh_ig_place
 module nh_ig_sva #(
     parameter ZMAX = 64,
-    parameter ENGINES = 4
+    parameter SOURCES = 4,
+    parameter GROUP_W = 6
 ) (
     input wire clk,
     input wire rst_n,
     input wire [1:0] ig_alloc_valid,
     input wire [2:0] ig_alloc_slot0,
     input wire [2:0] ig_alloc_slot1,
-    input wire [ENGINES-1:0] ig_wr_valid,
-    input wire [ENGINES*3-1:0] ig_wr_slot,
-    input wire [ENGINES-1:0] ig_wq_overrun,
-    input wire [ENGINES-1:0] ig_ovr_valid,
-    input wire [ENGINES-1:0] ig_ovr_ack,
+    input wire [SOURCES-1:0] ig_open_valid,
+    input wire [SOURCES*3-1:0] ig_open_slot,
+    input wire [SOURCES-1:0] ig_open_merge,
+    input wire [SOURCES*GROUP_W-1:0] ig_open_first,
+    input wire [SOURCES*GROUP_W-1:0] ig_open_rtile,
+    input wire [SOURCES-1:0] ig_tile_valid,
+    input wire [SOURCES*3-1:0] ig_tile_slot,
+    input wire [SOURCES*GROUP_W-1:0] ig_tile_first,
+    input wire [SOURCES*4-1:0] ig_tile_mask,
     input wire dc_ig_rd_valid,
     input wire [2:0] dc_ig_rd_slot,
     input wire dc_ig_release_valid,
@@ -28,6 +33,9 @@ module nh_ig_sva #(
 
   `include "nh_defs.vh"
 
+  localparam COLUMN_LOG = GROUP_W - IWORD_W;
+  localparam COLUMNS = 1 << COLUMN_LOG;
+
   localparam [1:0] SLOT_FREE = 2'd0;
   localparam [1:0] SLOT_FILL = 2'd1;
   localparam [1:0] SLOT_WAIT = 2'd2;
@@ -37,36 +45,54 @@ module nh_ig_sva #(
     state_of = ig_slot_state[slot*2+:2];
   endfunction
 
-  // accesses per slot memory
-  function automatic [3:0] accesses(input [2:0] slot);
+  // Column accesses, recomputed from each source's first tile and mask: window
+  // tile k goes to column (first + k) mod COLUMNS.
+  function automatic [3:0] accesses(input [2:0] slot, input int column);
+    int index;
     accesses = 4'(dc_ig_rd_valid && dc_ig_rd_slot == slot);
-    for (int e = 0; e < ENGINES; e++) begin
-      accesses = accesses + 4'(ig_wr_valid[e] && ig_wr_slot[e*3+:3] == slot);
+    for (int j = 0; j < SOURCES; j++) begin
+      index = (column - int'(ig_tile_first[j*GROUP_W+:GROUP_W])) & (COLUMNS - 1);
+      if (ig_tile_valid[j] && ig_tile_slot[j*3+:3] == slot && index < 4 && ig_tile_mask[j*4+index])
+        accesses = accesses + 4'd1;
     end
   endfunction
 
+  function automatic [3:0] sources_at(input [2:0] slot, input [SOURCES-1:0] valid,
+                                      input [SOURCES*3-1:0] slots);
+    sources_at = 4'd0;
+    for (int j = 0; j < SOURCES; j++) sources_at = sources_at + 4'(valid[j] && slots[j*3+:3] == slot);
+  endfunction
+
   genvar k;
+  genvar c;
   generate
     for (k = 0; k < ING_SLOTS; k = k + 1) begin : g_slot
-      one_access :
-      assert property (@(posedge clk) disable iff (!rst_n) accesses(3'(k)) <= 4'd1);
+      for (c = 0; c < COLUMNS; c = c + 1) begin : g_column
+        one_access :
+        assert property (@(posedge clk) disable iff (!rst_n) accesses(3'(k), c) <= 4'd1);
+      end
+
+      // A slot has at most one source in the open tile stage and in the write stage.
+      one_source_open :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sources_at(3'(k), ig_open_valid, ig_open_slot) <= 4'd1);
+
+      one_source_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sources_at(3'(k), ig_tile_valid, ig_tile_slot) <= 4'd1);
     end
   endgenerate
 
   generate
-    for (k = 0; k < ENGINES; k = k + 1) begin : g_engine
+    for (k = 0; k < SOURCES; k = k + 1) begin : g_source
       write_filling :
-      assert property (@(posedge clk) disable iff (!rst_n) ig_wr_valid[k] |-> state_of(
-          ig_wr_slot[k*3+:3]
+      assert property (@(posedge clk) disable iff (!rst_n) ig_tile_valid[k] |-> state_of(
+          ig_tile_slot[k*3+:3]
       ) == SLOT_FILL);
 
-      queue_report :
+      merge_first :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ig_wq_overrun[k] |-> !ig_ovr_valid[k] || ig_ovr_ack[k]);
-
-      // The write queue is sized so that it never overruns while a slot is free.
-      queue_room :
-      assert property (@(posedge clk) disable iff (!rst_n) ig_wq_overrun[k] |-> &ig_slot_busy);
+          ig_open_merge[k] |-> ig_open_rtile[k*GROUP_W+:GROUP_W] == ig_open_first[k*GROUP_W+:GROUP_W]);
     end
   endgenerate
 
@@ -145,38 +171,20 @@ module nh_ig_sva #(
 
 endmodule
 
-module nh_ig_asm_sva #(
-    parameter ZMAX = 64
-) (
+module nh_ig_place_sva (
     input wire clk,
     input wire rst_n,
-    input wire merge_part,
-    input wire [3:0] present,
-    input wire [3:0] info_word,
-    input wire [3:0] par_word,
-    input wire [3:0] part_word,
-    input wire [3:0] count
+    input wire ig_run_valid,
+    input wire [7:0] ig_run_len,
+    input wire [7:0] window_end
 );
 
-  `include "nh_defs.vh"
+  // A run is never empty and always fits in the window of four tiles.
+  run_length :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_run_valid |-> ig_run_len != 8'd0);
 
-  logic [IWORD_W-1:0] first_word;
-
-  always_comb begin
-    casez (present)
-      4'b???1: first_word = info_word;
-      4'b??10: first_word = info_word + 4'd1;
-      4'b?100: first_word = par_word;
-      4'b1000: first_word = par_word + 4'd1;
-      default: first_word = part_word + 4'd1;
-    endcase
-  end
-
-  partial_word :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_part |-> first_word == part_word);
-
-  queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= 4'd5);
+  window_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_run_valid |-> window_end <= 8'd207);
 
 endmodule
 
@@ -185,18 +193,23 @@ endmodule
 
 bind nh_ig nh_ig_sva #(
     .ZMAX   (ZMAX),
-    .ENGINES(ENGINES)
+    .SOURCES(SOURCES),
+    .GROUP_W(GROUP_W)
 ) u_nh_ig_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .ig_alloc_valid     (ig_alloc_valid),
     .ig_alloc_slot0     (ig_alloc_slot0),
     .ig_alloc_slot1     (ig_alloc_slot1),
-    .ig_wr_valid        (ig_wr_valid),
-    .ig_wr_slot         (ig_wr_slot),
-    .ig_wq_overrun      (ig_wq_overrun),
-    .ig_ovr_valid       (ig_ovr_valid),
-    .ig_ovr_ack         (ig_ovr_ack),
+    .ig_open_valid      (ig_open_valid),
+    .ig_open_slot       (ig_open_slot),
+    .ig_open_merge      (ig_open_merge),
+    .ig_open_first      (ig_open_first),
+    .ig_open_rtile      (ig_open_rtile),
+    .ig_tile_valid      (ig_tile_valid),
+    .ig_tile_slot       (ig_tile_slot),
+    .ig_tile_first      (ig_tile_first),
+    .ig_tile_mask       (ig_tile_mask),
     .dc_ig_rd_valid     (dc_ig_rd_valid),
     .dc_ig_rd_slot      (dc_ig_rd_slot),
     .dc_ig_release_valid(dc_ig_release_valid),
@@ -210,17 +223,12 @@ bind nh_ig nh_ig_sva #(
     .older              (u_slots.older_q)
 );
 
-bind nh_ig_asm nh_ig_asm_sva #(
-    .ZMAX(ZMAX)
-) u_nh_ig_asm_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .merge_part(merge_part),
-    .present   (ig_present_s5),
-    .info_word (ig_info_word_s5),
-    .par_word  (ig_par_word_s5),
-    .part_word (wq_part_word_q),
-    .count     (wq_count_q)
+bind nh_ig_place nh_ig_place_sva u_nh_ig_place_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ig_run_valid(ig_run_valid),
+    .ig_run_len  (ig_run_len),
+    .window_end  (window_end)
 );
 
 `endif
