@@ -423,21 +423,43 @@ How the bounds are shown
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ingest checker asserts in every test that each slot column has at most
-one access per cycle, that no slot is selected by two sources in a cycle, that
-a merge finds the open tile at ``g0``, that a window end is at most 207, and
-that tiles are written only to filling slots outside the abort cycle above.
+one access per cycle, that no slot is named by two sources in the open tile
+stage or the write stage, that a merge finds the open tile at ``g0``, that a
+run is never empty and its window end is at most 207, and that tiles are
+written only to filling slots. The last holds in the abort cycle too, because
+the slot is freed only at its end.
 
-``make formal`` gains the proof ``ig_write``: ``nh_ig_cut`` and the control
-of the four sources and the open tile registers at ``ZMAX=64``, with the LLRs
-left free and the burst context constrained to the geometries that acceptance
-allows. It proves the first three properties above by induction, and that no
-tile of a codeword is written twice and none after its last tile, to a stated
-depth. ``make ingest-sweep`` runs a cycle model of the cut and the sources over
-every code shape at ``ZMAX=64`` (``Z`` of 16, 32 and 64, ``M_b`` from 4 to 12,
-every ``N_b``), every puncturing below 64, every residue of ``K - s`` modulo
-64 at two magnitudes, both kinds of last codeword and every start lane. It
-checks the same properties and that every transmitted position lands exactly
-once at its place.
+``make ingest-sweep`` runs a cycle model of the cut, the four sources with the
+parity delay and the open tiles over bursts of three codewords. It checks the
+same properties and that every transmitted position of every codeword lands
+exactly once in its tile, that no tile is written twice and that every
+codeword completes. The geometries are the codes at ``ZMAX=64`` with ``Z`` of
+16, 32 and 64, ``M_b`` of 4, 5, 7 and 12 and ``K`` up to 160 (every ``K``
+modulo 64 and every parity count modulo 64), every puncturing below 64, every
+shortening that leaves at least 144 transmitted bits, and a last codeword
+shortened like the others or by one more. That is 194,878 geometries.
+
+Puncturing of 64 or more reduces to a case of the sweep. The write path sees a
+codeword only through its run boundaries, the tile boundaries and the
+shared-gap flag. Taking ``p`` and ``K`` both down by a multiple of 64, with
+``s`` and ``N - K`` unchanged, keeps every run length and start lane, every
+position modulo 64 and the flag, and moves every tile number by the same
+amount. Such a ``K`` is a legal code at every ``Z`` of 64 or less, so the sweep
+covers every geometry whose ``K - 64 * (p div 64)`` is at most 160. Tile
+numbers then matter only for the mapping onto columns and RAM words, which
+the sweep checks separately for every first tile at ``ZMAX`` of 64, 128 and
+256. Within one source the tiles of a window are four consecutive tile
+numbers, so they fall in four columns whatever the first tile is. Longer
+codes, whose information runs span many words, are not in the sweep. They
+are covered by the RTL tests below, not exhaustively.
+
+The sweep also runs with each of three deliberate faults of the model (the
+shared-gap flag on RAM words, an empty run that clears the open tile, and
+parity placed in the word's own cycle) and must fail with each. The sweep
+checks the model, not the RTL. The RTL is checked against the same properties
+by the checker's assertions in every test, and against the reference model by
+the shortening sweeps (``test_shortening_sweep_full`` covers every RAM word
+offset).
 
 Cost
 ~~~~

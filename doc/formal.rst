@@ -125,8 +125,8 @@ Assumptions
    * - ``ig_slots``, ``ig_reach``
      - The cut allocates free slots only, two different ones in a cycle. The
        scheduler admits only the offered head. The decoder releases only an
-       admitted slot. The aborted vector and the engines' completions are
-       free.
+       admitted slot. The aborted vector and the two completions of the
+       parity sources are free.
    * - ``gs_table``, ``gs_uses``, ``gs_reach``
      - Reorder releases only an allocated tag. Grants, profiles, code slots,
        correlator and overflow events are free.
@@ -196,8 +196,10 @@ No fault was planted in the saturation of ``nh_rg_cnt``, because the counter
 saturates only after 2^32 events, which no search reaches. The unbounded
 proof covers that state all the same.
 
-The proofs do not cover ingest's cut and assembly engines, the correlator,
+The proofs do not cover ingest's cut and write path, the correlator,
 the decoder, the scheduler, the code table or the per-ONU counters of the
 register unit. The payload beat count of a packet is not checked by a proof,
 only that a record opens every packet and an aborted record is a packet
-alone.
+alone. The ingest write path is checked instead by ``make ingest-sweep``, a
+sweep of a cycle model over its geometry classes (see the design description,
+Ingest write path).
