@@ -200,7 +200,7 @@ SYN_ZMAX := 256
 SYN_UNIT_ZMAX := 64
 SYN_JOBS ?= 2
 SYN_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
-SYN_IG_PARTS := nh_ig_place nh_ig_write
+SYN_IG_PARTS := nh_ig_place nh_ig_write nh_ig_open nh_ig_rd
 SYN_UNITS := nh_co nh_gs nh_ro nh_rg nh_ct nh_sc
 SYN_WORK := $(abspath $(BUILD)/syn)
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \

@@ -378,21 +378,23 @@ delay, because a codeword's last information run is placed in cycle ``t`` and
 its first parity run in cycle ``t + 1``. The rotator needs no knowledge of
 ``ZMAX``. Only stage ``s5`` grows with it.
 
-.. list-table:: Registers per source and per slot
+.. list-table:: Registers per source and per slot, at ``ZMAX=64``
    :header-rows: 1
 
    * - Register
      - Width
-   * - Run command (slot, tag, ``l``, ``len``, ``q``, fresh, completion flags)
-     - about 50 bits per source
-   * - One-word delay for ``P0`` and ``P1`` (LLRs and two commands)
-     - 576 + 100 bits
-   * - ``s3`` rotation, 159 lanes of 4 bits, and control
-     - about 680 bits per source
-   * - ``s4`` window, four tiles, completion flags, ``g0``, slot, tag, last
-     - about 1,050 bits per source
-   * - Open tile per slot
-     - 256 + 8 + 1 bits
+   * - Run command of the cut, per segment (slot, ``l``, ``len``, ``q`` of
+       both runs, fresh, completion flags), with the tag and the LLRs
+     - 64 bits per segment, 7 + 576 bits shared
+   * - One-word delay for ``P0`` and ``P1`` (LLRs, tag and two parity runs)
+     - 651 bits
+   * - ``s3`` to ``s4``: 159 lanes of 4 bits after the low rotation, and
+       control
+     - 661 bits per source
+   * - ``s4`` to ``s5``: window of four tiles, mask, ``g0``, slot, completion
+     - 1,039 bits per source
+   * - Open tile per slot (data, tile number, valid)
+     - 256 + 6 + 1 bits
 
 The cut keeps its segments, slot allocation and overflow check. It now hands
 its runs to the sources by segment, not to engines in turn, and its

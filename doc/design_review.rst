@@ -282,7 +282,7 @@ named in the README.
      - Medium
      - The flag is ``(K - s - 1) div 64 = K div 64``, computed on tiles.
      - ``make ingest-sweep``; ``test_shortening_sweep``
-     - PENDING
+     - both pass; the sweep fails with the flag on RAM words, as it must
    * - W2
      - An empty run clears the open tile. With the rate-0.81 code at
        ``Z = 64`` (``K = 3328``), ``p = 0`` and ``s = 128``, segment 0 of word
@@ -294,7 +294,8 @@ named in the README.
        the open tile's valid bit.
      - ``make ingest-sweep``; ``test_burst_mix``; the checker's assertion that
        no slot has two sources in a cycle
-     - PENDING
+     - all pass; the sweep fails when an empty run clears the open tile, as it
+       must
    * - W3
      - ``nh_ram_sp_tiled`` maps each column by the rule of ``nh_ram_sp``, but
        a column of 16 words of 256 bits holds exactly 4,096 bits and so would
@@ -303,7 +304,7 @@ named in the README.
      - The wrapper places one ``fakeram7_64x256`` per column, and the flop
        limit applies to the whole array.
      - ``make syn-nh_ig-64`` (macro count in the synthesis report)
-     - PENDING
+     - 32 macros at ``ZMAX=64``, as before
    * - W4
      - The evidence for the bound had gaps. The sweep took puncturing below 64
        only, with no reason why larger values reduce to those, and ran only at
@@ -314,7 +315,7 @@ named in the README.
        the sweep checks the column and RAM word mapping at ``ZMAX`` of 64, 128
        and 256.
      - ``make ingest-sweep``
-     - PENDING
+     - passes
    * - W5
      - Rows 4 and R2 of this table and the coverage exclusions of the ingest
        overrun guard still described the write queues of the assembly engines.
@@ -322,4 +323,4 @@ named in the README.
      - Rows 4 and R2 describe the tile writes, and the exclusions of the
        overrun guard are gone with the guard.
      - ``make coverage``
-     - PENDING
+     - not run with the tile writes

@@ -61,7 +61,7 @@ export SDC_FILE = $(NH_ROOT)/syn/nh_top.sdc
 # black boxes from the front end, because slang hands each one the parameters
 # of its RTL and a Liberty cell has none.
 NH_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_msg nh_dc_ctl nh_dc_load nh_dc_unload
-NH_IG_PARTS := nh_ig_place nh_ig_write
+NH_IG_PARTS := nh_ig_place nh_ig_write nh_ig_open nh_ig_rd
 NH_TOP_UNITS := nh_gs nh_co nh_ig nh_dc nh_ct nh_sc nh_ro nh_rg
 
 ifeq ($(DESIGN_NAME),nh_dc)
