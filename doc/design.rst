@@ -466,53 +466,58 @@ offset).
 Cost
 ~~~~
 
-The figures for the new path are estimates from gate counts of the structure,
-to be replaced by ``make synth-units`` and ``make synth``. The present ones
-were measured by ``make synth-units`` (``ZMAX=64``) and ``make synth``
-(``ZMAX=256``, four engines and ``nh_ig``'s own logic).
+Ingest is synthesized part by part, as the decoder is: ``nh_ig_place``,
+``nh_ig_write``, ``nh_ig_open`` and ``nh_ig_rd`` on their own, then
+``nh_ig`` (cut, delay register, slot states and the 32 macros) over their
+models. The figures were measured by ``make syn-nh_ig-64`` at ``ZMAX=64``,
+with both corners and before placement. Hold slack is negative on input ports
+before clock tree synthesis, as in every other unit.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - ``ZMAX=64`` cells
-     - ``ZMAX=64`` flops
-     - ``ZMAX=256`` cells
-   * - ``nh_ig_cut``
-     - 9,000
-     - 1,900
-     - 9,000
-   * - ``nh_ig_place``, one of four (rotator, mask, flags, merge)
-     - 12,000
-     - 1,800
-     - 12,000
-   * - Open tile registers and their selects
-     - 12,000
-     - 2,100
-     - 12,000
-   * - ``nh_ig_write`` (window to columns, slot selects)
-     - 28,000
+     - Instances
+     - Cells
+     - Flops
+     - Setup slack WC (ps)
+   * - ``nh_ig_place`` (mask, rotation, merge, completion)
+     - 4
+     - 18,599
+     - 1,701
+     - +411
+   * - ``nh_ig_write`` (windows to columns, slot selects)
+     - 1
+     - 43,222
      - 0
-     - 130,000
-   * - ``nh_ig_rd`` and ``nh_ig_slots``
-     - 15,000
-     - 2,300
-     - 55,000
-   * - New ``nh_ig`` in all
-     - about 110,000
-     - about 14,000
-     - about 255,000
-   * - Present ``nh_ig`` in all
-     - 423,811
-     - not measured
-     - 1,262,591
+     - +377
+   * - ``nh_ig_open`` (open tile registers and their selects)
+     - 1
+     - 27,649
+     - 2,104
+     - +468
+   * - ``nh_ig_rd`` (load path)
+     - 1
+     - 22,227
+     - 1,056
+     - +935
+   * - ``nh_ig`` (its own logic over the parts' models)
+     - 1
+     - 18,115
+     - 3,909
+     - +841
+   * - ``nh_ig`` in all
+     -
+     - 185,609
+     - 13,873
+     -
 
-At ``ZMAX=64`` each of these parts is below 60,000 cells, so the layout run
-takes ingest part by part from the same config and SDC, as it takes the
-decoder. ``nh_ig_write`` is the largest and grows with ``ZMAX``, because it
-routes four windows onto ``4 * ZMAX`` positions and selects among four sources
-at every slot column. The macros stay at 32 at ``ZMAX=64`` and 128 at
-``ZMAX=256``.
+The assembly engines made ``nh_ig`` 423,811 cells at ``ZMAX=64`` (``make
+synth-units``). Every part is now below 60,000 cells. ``nh_ig_write`` is the
+largest and the only one that grows with ``ZMAX``, because it routes four
+windows onto ``4 * ZMAX`` positions and selects among four sources at every
+slot column. It has not been synthesized at ``ZMAX=256``. The macros stay at
+32 at ``ZMAX=64`` and 128 at ``ZMAX=256``.
 
 Decoder pipeline
 ----------------
