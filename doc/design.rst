@@ -378,6 +378,12 @@ delay, because a codeword's last information run is placed in cycle ``t`` and
 its first parity run in cycle ``t + 1``. The rotator needs no knowledge of
 ``ZMAX``. Only stage ``s5`` grows with it.
 
+A codeword ends with a parity run, so its completion reaches the slot states
+in cycle 6 after its last word, and the slot waits for admission from cycle 7.
+The assembly engines completed a codeword in cycle 6 at the earliest and later
+when their queue held words, so the scheduler and the decoder load see a
+completion no later than before.
+
 .. list-table:: Registers per source and per slot, at ``ZMAX=64``
    :header-rows: 1
 
