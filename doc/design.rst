@@ -36,9 +36,9 @@ Units
    * - ``ig``
      - Ingest
      - ``nh_ig``
-     - Codeword cut, four assembly engines with write queues, eight slot
-       memories, free list, load path with puncturing and shortening,
-       overflow detection
+     - Codeword cut, four run sources that write whole tiles, open tile
+       registers, eight slot memories, free list, load path with puncturing
+       and shortening, overflow detection
    * - ``dc``
      - Decoder array
      - ``nh_dc``
@@ -78,10 +78,14 @@ listen. Pipeline stages carry the suffix ``_s1``, ``_s2`` and so on, and other
 registers ``_q``. Every unit sees the synchronized reset, and all control
 state is reset. Data registers and RAM contents are not.
 
-Memories go through ``nh_ram_sp`` (one port) and ``nh_ram_1r1w`` (one read and
-one write port). Both have one cycle of read latency. Arrays over 4,096 bits map
-to the ASAP7 fakeram macros (``fakeram7_64x256``, ``fakeram7_256x256``,
-``fakeregfile_32x46``), whose simulation models are in ``rtl/macros``.
+Memories go through ``nh_ram_sp`` (one port), ``nh_ram_sp_tiled`` (one port
+per 256-bit column) and ``nh_ram_1r1w`` (one read and one write port). All
+three have one cycle of read latency. Arrays over 4,096 bits map to the ASAP7
+fakeram macros (``fakeram7_64x256``, ``fakeram7_256x256``,
+``fakeregfile_32x46``), whose simulation models are in ``rtl/macros``. For
+``nh_ram_sp_tiled`` the limit applies to the whole array, not to one column,
+because a column of a slot memory (16 words of 256 bits) holds exactly 4,096
+bits and would otherwise become flops.
 
 Burst tags
 ----------
@@ -347,85 +351,276 @@ slack of 1,149 ps at the slow corner on a path into the histogram.
 Ingest write path
 -----------------
 
-The cut splits every aligned input word into at most two segments, the end of
-one codeword and the start of the next, and describes each segment as an
-information run and a parity run in codeword positions. New codewords go to
-four assembly engines in turn, so an engine always works on one codeword at a
-time. The engine rotates its runs onto RAM word offsets and merges them into a
-write queue of five RAM words. The newest entry is the word being filled, and
-the older ones are complete and are written to the codeword's slot memory
-from the head, one per cycle. A filling slot belongs to exactly one engine, so
-the four engines can write four slot memories in the same cycle.
+Ingest writes each slot memory in tiles of 64 positions (256 bits), the width
+of one macro. A slot memory is ``TPW = ZMAX / 16`` tiles side by side, and tile
+column ``c`` of RAM word ``w`` holds positions ``64 * (TPW * w + c)`` on. We call
+``g = TPW * w + c`` the tile number. Each column is its own single-port macro
+with its own enable, write enable and address, so one cycle can write any set
+of columns of one slot, each at its own RAM word. The wrapper
+``nh_ram_sp_tiled`` gives these per-column ports and places one
+``fakeram7_64x256`` per column. The load path reads every column at one
+address and is unchanged.
 
-A run holds at most 144 positions and a RAM word holds ``4 * ZMAX`` (at least
-256), so a run touches at most two RAM words. One input word can therefore
-complete up to four RAM words of one codeword, which happens when the
-shortening gap falls inside the word. For example, at ``ZMAX=64`` the code with
-``Z = 16``, ``N_b = 49`` and ``M_b = 4`` has ``K = 720`` and ``N = 784``. With
-``p = 200`` and ``s = 440`` a codeword carries exactly 144 bits, positions 200
-to 279 and 720 to 783, and the input word that carries it completes RAM words
-0, 1, 2 and 3.
+The cut splits every aligned input word into at most two segments as before,
+and each segment into an information run and a parity run. A run is a range of
+lanes ``[l, l + len)`` that carries the consecutive codeword positions
+``[q, q + len)`` of one slot, with ``len`` at most 144. The four runs of a word
+go to four fixed sources:
 
-The engine count follows from the sustained rate, not from the single word.
-Back to back, the codewords of that example need four RAM writes per input
-word. Two engines write only two words per cycle, so each of their queues
-grows by one word per cycle whatever its depth, and the burst overflows with
-free slots after a few codewords. With four engines in turn, an engine gets its
-next codeword at least three input words after its previous one ended, because
-every full codeword carries at least 144 bits (acceptance rejects shorter ones)
-and a burst starts on a new word. After a burst's last codeword or an abort the
-distance is four words. By then at most one complete word of the previous
-codeword is still queued after that cycle's write, and the first segment of the
-new codeword adds at most four entries.
-
-All five entries are used in this case at ``ZMAX=64``. A burst with the code
-above, ``p = 142``, ``s = 459`` and three payload words carries two full
-codewords of 183 bits and a last one of 66 bits. Codeword 1 ends on lane 77 of
-the third word and leaves four complete RAM words on its engine. Three
-one-word bursts with ``p = 255`` and ``s = 100`` follow back to back, and the
-third, whose single codeword completes four RAM words at once, reaches the same
-engine three words later. Two engines would need nine entries here.
-
-.. list-table:: Write queue bounds over every legal geometry
+.. list-table::
    :header-rows: 1
 
-   * - Quantity
-     - ``ZMAX=64``
-     - ``ZMAX=256``
-   * - RAM words completed by one input word, one codeword
+   * - Source
+     - Run
+     - Timing
+   * - ``I0``
+     - Information run of segment 0
+     - Placed in the word's own cycle
+   * - ``P0``
+     - Parity run of segment 0
+     - Placed one cycle later
+   * - ``I1``
+     - Information run of segment 1
+     - Placed in the word's own cycle
+   * - ``P1``
+     - Parity run of segment 1
+     - Placed one cycle later
+
+Each source rotates its run into a window of four tiles that starts at tile
+``g0 = q div 64``. Lane ``i`` lands on window offset
+``(i + q mod 64 - l) mod 256``, and lanes outside the run are zeroed first. The
+run ends at offset ``q mod 64 + len``, at most 207, so it always fits. A
+window tile is complete when its last transmitted position is in the run. That
+holds for every touched tile but the last, and for the last one when the run
+reaches the tile's end, when an information run ends the codeword's
+information bits and position ``K`` lies in a later tile, or when a parity run
+ends the codeword. Complete tiles are written at once. Untransmitted positions
+inside a tile are written as zero, and tiles that hold no transmitted position
+are never written, because the load path fills both.
+
+A run of length 0 is no run. Its source selects no slot, writes nothing and
+leaves the open tile alone, so a source is valid only when its run is longer
+than 0, not whenever its segment is. This matters in a word whose segment 0
+carries only parity: ``I0`` is then empty while ``P0`` of the word before
+places parity of the same codeword in the same cycle.
+
+Every slot has an open tile register (256 bits, its tile number and a valid
+bit). It holds the codeword's last tile while that tile is incomplete. A run
+that continues a codeword always starts in that tile, because the next
+transmitted position lies in it, so the source ORs the register into window
+tile 0. When the run's last touched tile stays incomplete, the source writes
+it back to the register, otherwise it clears the valid bit. The first run of a
+codeword carries a fresh flag and merges nothing, so the register needs no
+clearing when a slot is taken.
+
+Parity runs are placed one cycle late so that one slot never has two sources
+in a cycle. In the word where a codeword jumps over its shortening, the
+information tiles and the parity tiles can fall in the same column at
+different RAM words, and the macro has one port. With the delay, the sources of
+any cycle are the information runs of word ``t`` and the parity runs of word
+``t - 1``. The two information runs belong to two codewords, the two parity
+runs too, and no codeword has information in a later word than parity. Within
+one source the written tiles are at most four consecutive tile numbers, so they
+fall in four different columns whenever ``TPW`` is at least 4. That is why
+``ZMAX`` must be 64 or more. There is therefore no write queue. Every
+complete tile is written in the cycle it leaves its source, and the slot's
+open tile register is read and written by at most one source per cycle.
+
+For example, take the code with ``Z = 16``, ``N_b = 49`` and ``M_b = 4`` at
+``ZMAX=64`` (``K = 720``, ``N = 784``, ``TPW = 4``) with ``p = 200`` and
+``s = 440``. A codeword carries positions 200 to 279 and 720 to 783. When it
+starts on lane 0, ``I0`` places lanes 0 to 79 at offsets 8 to 87 of the window
+at tile 3. Tile 3 (positions 192 to 255) is complete and goes to column 3 of
+RAM word 0. Tile 4 holds positions 256 to 279 and the rest of it is shortened,
+so it is complete too and goes to column 0 of RAM word 1. One cycle later
+``P0`` places lanes 80 to 143 at tile 11 (positions 704 to 767), which is
+complete, and tile 12 (768 to 783), which ends the codeword. They go to
+column 3 of RAM word 2 and column 0 of RAM word 3, the columns that ``I0``
+used in the cycle before. Written together they would have collided.
+
+.. list-table:: Pipeline, cycle 0 being the word's ``co_ig_valid``
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 1
+     - ``s1``
+     - Input register
+   * - 2
+     - ``s2``
+     - Cut: segments and runs, slot allocation, overflow, registered as four
+       run commands
+   * - 3
+     - ``s3``
+     - Lane mask, rotate amount, window end and completion flags, the low four
+       bits of the rotation (shifts of 1 to 8 lanes). ``P0`` and ``P1`` take
+       the previous word's commands and LLRs from a one-word delay register.
+   * - 4
+     - ``s4``
+     - The high four bits of the rotation (16 to 128), read of the slot's open
+       tile, merge into window tile 0, write back of the open tile
+   * - 5
+     - ``s5``
+     - Each window tile moves to column ``(g0 + k) mod TPW`` at RAM word
+       ``(g0 + k) div TPW``. Each slot column takes the tile of the one source
+       that holds its slot (an AND-OR over four sources), and the macro
+       writes at the end of the cycle. A tile that ends its codeword pulses
+       the slot's completion to the slot states.
+
+``P0`` and ``P1`` reach every stage one cycle after ``I0`` and ``I1``. The open
+tile is read and written in the same stage, so a codeword's next run, one
+cycle behind, sees the update without a bypass. This also holds across the
+delay, because a codeword's last information run is placed in cycle ``t`` and
+its first parity run in cycle ``t + 1``. The rotator needs no knowledge of
+``ZMAX``. Only stage ``s5`` grows with it.
+
+A codeword ends with a parity run, so its completion reaches the slot states
+in cycle 6 after its last word, and the slot waits for admission from cycle 7.
+The assembly engines completed a codeword in cycle 6 at the earliest and later
+when their queue held words, so the scheduler and the decoder load see a
+completion no later than before.
+
+.. list-table:: Registers per source and per slot, at ``ZMAX=64``
+   :header-rows: 1
+
+   * - Register
+     - Width
+   * - Run command of the cut, per segment (slot, ``l``, ``len``, ``q`` of
+       both runs, fresh, completion flags), with the tag and the LLRs
+     - 64 bits per segment, 7 + 576 bits shared
+   * - One-word delay for ``P0`` and ``P1`` (LLRs, tag and two parity runs)
+     - 651 bits
+   * - ``s3`` to ``s4``: 159 lanes of 4 bits after the low rotation, and
+       control
+     - 661 bits per source
+   * - ``s4`` to ``s5``: window of four tiles, mask, ``g0``, slot, completion
+     - 1,039 bits per source
+   * - Open tile per slot (data, tile number, valid)
+     - 256 + 6 + 1 bits
+
+The cut keeps its segments, slot allocation and overflow check. It now hands
+its runs to the sources by segment, not to engines in turn, and its
+shared-gap flag is computed on tiles. The flag tells an information run that
+ends the information bits whether position ``K`` lies in the same tile
+(``(K - s - 1) div 64 = K div 64``). Computed on RAM words, as before, it
+would keep a complete tile open. For example, at ``ZMAX=64`` with ``Z = 16``,
+``N_b = 49``, ``M_b = 4`` (``K = 720``), ``p = 0`` and ``s = 40`` the
+information bits end at 679 in tile 10, and ``K`` is in tile 11. Both are in
+RAM word 2, so a flag on RAM words would leave tile 10 open and merge it into
+tile 11. ``ig_gs_overflow_*`` comes from the cut alone, because nothing
+downstream can overrun.
+
+Aborts and reset
+~~~~~~~~~~~~~~~~
+
+Each stage register drops its run when the run's tag is set in
+``gs_tag_aborted``, and the delay register does the same. A tile that is in
+``s5`` in the first cycle the bit is visible is still written. Its slot is
+freed at the end of that cycle, the cut can take it in the next cycle at the
+earliest, and the new codeword's first write comes three cycles after that, so
+the stale tile is never read. A stale open tile is harmless because the new
+codeword's first run is fresh. The macro enables do not depend on the abort
+vector. Reset clears every valid bit in the stages, the delay register and
+the open tile registers.
+
+How the bounds are shown
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ingest checker asserts in every test that each slot column has at most
+one access per cycle, that no slot is named by two sources in the open tile
+stage or the write stage, that a merge finds the open tile at ``g0``, that a
+run is never empty and its window end is at most 207, and that tiles are
+written only to filling slots. The last holds in the abort cycle too, because
+the slot is freed only at its end.
+
+``make ingest-sweep`` runs a cycle model of the cut, the four sources with the
+parity delay and the open tiles over bursts of three codewords. It checks the
+same properties and that every transmitted position of every codeword lands
+exactly once in its tile, that no tile is written twice and that every
+codeword completes. The geometries are the codes at ``ZMAX=64`` with ``Z`` of
+16, 32 and 64, ``M_b`` of 4, 5, 7 and 12 and ``K`` up to 160 (every ``K``
+modulo 64 and every parity count modulo 64), every puncturing below 64, every
+shortening that leaves at least 144 transmitted bits, and a last codeword
+shortened like the others or by one more. That is 194,878 geometries.
+
+Puncturing of 64 or more reduces to a case of the sweep. The write path sees a
+codeword only through its run boundaries, the tile boundaries and the
+shared-gap flag. Taking ``p`` and ``K`` both down by a multiple of 64, with
+``s`` and ``N - K`` unchanged, keeps every run length and start lane, every
+position modulo 64 and the flag, and moves every tile number by the same
+amount. Such a ``K`` is a legal code at every ``Z`` of 64 or less, so the sweep
+covers every geometry whose ``K - 64 * (p div 64)`` is at most 160. Tile
+numbers then matter only for the mapping onto columns and RAM words, which
+the sweep checks separately for every first tile at ``ZMAX`` of 64, 128 and
+256. Within one source the tiles of a window are four consecutive tile
+numbers, so they fall in four columns whatever the first tile is. Longer
+codes, whose information runs span many words, are not in the sweep. They
+are covered by the RTL tests below, not exhaustively.
+
+The sweep also runs with each of three deliberate faults of the model (the
+shared-gap flag on RAM words, an empty run that clears the open tile, and
+parity placed in the word's own cycle) and must fail with each. The sweep
+checks the model, not the RTL. The RTL is checked against the same properties
+by the checker's assertions in every test, and against the reference model by
+the shortening sweeps (``test_shortening_sweep_full`` covers every RAM word
+offset).
+
+Cost
+~~~~
+
+Ingest is synthesized part by part, as the decoder is: ``nh_ig_place``,
+``nh_ig_write``, ``nh_ig_open`` and ``nh_ig_rd`` on their own, then
+``nh_ig`` (cut, delay register, slot states and the 32 macros) over their
+models. The figures were measured by ``make syn-nh_ig-64`` at ``ZMAX=64``,
+with both corners and before placement. Hold slack is negative on input ports
+before clock tree synthesis, as in every other unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Instances
+     - Cells
+     - Flops
+     - Setup slack WC (ps)
+   * - ``nh_ig_place`` (mask, rotation, merge, completion)
      - 4
-     - 3
-   * - RAM writes needed per input word, sustained
-     - 4
-     - 2.2
-   * - Complete words of the previous codeword left when an engine's next
-       codeword starts, after that cycle's write
+     - 18,599
+     - 1,701
+     - +411
+   * - ``nh_ig_write`` (windows to columns, slot selects)
      - 1
+     - 43,222
+     - 0
+     - +377
+   * - ``nh_ig_open`` (open tile registers and their selects)
      - 1
-   * - Write queue entries after a cycle
-     - 5
-     - 5
+     - 27,649
+     - 2,104
+     - +468
+   * - ``nh_ig_rd`` (load path)
+     - 1
+     - 22,227
+     - 1,056
+     - +935
+   * - ``nh_ig`` (its own logic over the parts' models)
+     - 1
+     - 18,115
+     - 3,909
+     - +841
+   * - ``nh_ig`` in all
+     -
+     - 185,609
+     - 13,873
+     -
 
-The geometries are every ``Z`` from 16 to ``ZMAX``, ``N_b`` up to 64, ``M_b``
-from 4 to 12, every puncturing and shortening that acceptance allows, every
-lane offset and the shortened last codeword. We enumerated them exhaustively,
-grouped by the offsets that decide where RAM words end. At ``ZMAX=256``
-information runs longer than 1,745 positions were left out, because the queue
-settles to at most one complete word well inside such a run, so its end
-behaves like that of a shorter run with the same offsets. Every bound is
-reached at ``ZMAX=64``. At ``ZMAX=256`` a short codeword spans fewer RAM words
-(``N`` is at most ``64 * Z``), so the first two rows come from that limit and
-the last two are upper bounds from the enumeration. Idle line cycles only give
-the queues more time to drain.
-
-The overrun check stays in the engine as a guard, so a queue that would
-overrun drops its burst with cause overflow instead of writing a broken word.
-
-An abort drops the queued words of its burst in the cycle after the abort bit
-is set. A complete word that reaches the head in the cycle the bit is set is
-still written. Its slot is freed in that cycle and the word is never read,
-and the slot memories' enables do not depend on the abort vector.
-The ingest checker asserts that this never happens while a slot is free.
+The assembly engines made ``nh_ig`` 423,811 cells at ``ZMAX=64`` (``make
+synth-units``). Every part is now below 60,000 cells. ``nh_ig_write`` is the
+largest and the only one that grows with ``ZMAX``, because it routes four
+windows onto ``4 * ZMAX`` positions and selects among four sources at every
+slot column. It has not been synthesized at ``ZMAX=256``. The macros stay at
+32 at ``ZMAX=64`` and 128 at ``ZMAX=256``.
 
 Decoder pipeline
 ----------------

@@ -298,8 +298,8 @@ Assumptions
    * - ``ig_slots``, ``ig_reach``
      - The cut allocates free slots only, two different ones in a cycle. The
        scheduler admits only the offered head. The decoder releases only an
-       admitted slot. The aborted vector and the engines' completions are
-       free.
+       admitted slot. The aborted vector and the two completions of the
+       parity sources are free.
    * - ``gs_table``, ``gs_uses``, ``gs_reach``
      - The neighbours name a burst only while they hold it, as the proof's
        shadow follows them. The head opens or finds late each committed grant
@@ -489,10 +489,12 @@ product has 32-bit counters eight to a row. The unit testbench saturates
 ``ONU_CORR`` at 32 bits, while ``ONU_FAILED`` and ``ONU_MISS`` saturate only
 in the proof, because they count by one.
 
-The proofs do not cover ingest's cut and assembly engines, the correlator,
+The proofs do not cover ingest's cut and write path, the correlator,
 the decoder's column slices, check-node groups, load and unload. That every
 load is eventually pushed to unload is a liveness property and is not
 proved, only that no push is lost or doubled while a slot is reused. The
 payload beat count of a packet is not checked by a proof,
 only that a record opens every packet and an aborted record is a packet
-alone.
+alone. The ingest write path is checked instead by ``make ingest-sweep``, a
+sweep of a cycle model over its geometry classes (see the design description,
+Ingest write path).
