@@ -298,6 +298,10 @@ PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.m
 pnr-%: syn-flow-home
 	$(call PNR_FLOW,$*) finish
 
+# The corner report of a layout that finished without it
+pnr-corners-%: syn-flow-home
+	$(call PNR_FLOW,$*) run RUN_SCRIPT=$(abspath syn/nh_corners.tcl) RUN_LOG_NAME_STEM=6_corners
+
 pnr:
 	$(MAKE) -k $(addprefix pnr-,$(PNR_MODULES)); status=$$?; \
 	$(PYTHON) syn/nh_pnr_report.py --work $(PNR_WORK) --zmax $(PNR_ZMAX) $(PNR_MODULES) && exit $$status

@@ -114,6 +114,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(NH_MACRO_LIBS) $(call nh_models,WC)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(NH_MACRO_LIBS) $(call nh_models,BC)
 
+# The final report gives one worst slack over both corners, so each corner
+# is reported on its own after it.
+export POST_FINAL_REPORT_TCL = $(NH_ROOT)/syn/nh_corners.tcl
+
 # floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
