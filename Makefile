@@ -306,6 +306,29 @@ pnr:
 	$(MAKE) -k $(addprefix pnr-,$(PNR_MODULES)); status=$$?; \
 	$(PYTHON) syn/nh_pnr_report.py --work $(PNR_WORK) --zmax $(PNR_ZMAX) $(PNR_MODULES) && exit $$status
 
+# gate-level test
+# make gl-test runs test_burst_mix in Verilator on the top built from the
+# netlists of its distinct modules at ZMAX=64, wired by the RTL above them,
+# and the reset check in Icarus on the same netlists started from X. The
+# column slices and check-node groups stay at RTL, because 64 slices and 8
+# groups in gates are far past what a simulation here holds. The netlists
+# are those of make synth-units.
+GL_ZMAX := 64
+GL_NETLISTS := nh_gs nh_co nh_ro nh_rg nh_ct nh_sc nh_ig nh_ig_asm nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
+GL_TESTS ?= test_burst_mix
+GL_WORK := $(abspath $(BUILD)/gl)
+
+.PHONY: gl-test gl-netlists
+
+gl-netlist-%: syn-flow-home
+	$(call SYN_FLOW,$*,$(GL_ZMAX)) $(call syn_netlist,$*,$(GL_ZMAX))
+
+gl-netlists: $(addprefix gl-netlist-,$(GL_NETLISTS))
+
+gl-test: $(VENV_STAMP) gl-netlists
+	$(VENV)/bin/python dv/gl.py --work $(GL_WORK) --zmax $(GL_ZMAX) --tests "$(GL_TESTS)" --seed $(SEED) \
+	  --jobs $(JOBS) $(foreach design,$(GL_NETLISTS),$(call syn_netlist,$(design),$(GL_ZMAX)))
+
 # Python environment
 venv: $(VENV_STAMP)
 
@@ -316,4 +339,4 @@ $(VENV_STAMP):
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/sim_zmax* $(BUILD)/sim_co $(BUILD)/sim_dc_zmax* $(BUILD)/syn $(BUILD)/mutants \
-	  $(BUILD)/blocks $(BUILD)/ci $(BUILD)/coverage
+	  $(BUILD)/blocks $(BUILD)/ci $(BUILD)/coverage $(BUILD)/gl
