@@ -307,27 +307,41 @@ pnr:
 	$(PYTHON) syn/nh_pnr_report.py --work $(PNR_WORK) --zmax $(PNR_ZMAX) $(PNR_MODULES) && exit $$status
 
 # gate-level test
-# make gl-test runs test_burst_mix in Verilator on the top built from the
-# netlists of its distinct modules at ZMAX=64, wired by the RTL above them,
-# and the reset check in Icarus on the same netlists started from X. The
-# column slices and check-node groups stay at RTL, because 64 slices and 8
-# groups in gates are far past what a simulation here holds. The netlists
-# are those of make synth-units.
+# make gl-test builds nh_top from the netlists of its distinct modules at
+# ZMAX=64, wired by the RTL above them, and runs the reset check in Icarus
+# started from X with every netlist in, then test_burst_mix in Verilator
+# with one group of netlists at a time. A Verilator model takes about 20 kB
+# a cell, so all of them in one model (about 770,000 cells) would need some
+# 15 GB. The column slices and check-node groups stay at RTL in both, because
+# 64 slices and 8 groups in gates are past what a simulation here holds. The
+# netlists are those of make synth-units.
 GL_ZMAX := 64
-GL_NETLISTS := nh_gs nh_co nh_ro nh_rg nh_ct nh_sc nh_ig nh_ig_asm nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
+GL_GROUPS := decoder line output ingest
+GL_GROUP_decoder := nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
+GL_GROUP_line := nh_co nh_gs
+GL_GROUP_output := nh_ro nh_rg nh_ct nh_sc
+GL_GROUP_ingest := nh_ig nh_ig_asm
+GL_NETLISTS := $(foreach group,$(GL_GROUPS),$(GL_GROUP_$(group)))
 GL_TESTS ?= test_burst_mix
 GL_WORK := $(abspath $(BUILD)/gl)
+GL_RUN = $(VENV)/bin/python dv/gl.py --zmax $(GL_ZMAX) --seed $(SEED) --jobs $(JOBS) \
+  $(foreach design,$(GL_NETLISTS),$(call syn_netlist,$(design),$(GL_ZMAX)))
 
-.PHONY: gl-test gl-netlists
+.PHONY: gl-test gl-reset gl-netlists
 
 gl-netlist-%: syn-flow-home
 	$(call SYN_FLOW,$*,$(GL_ZMAX)) $(call syn_netlist,$*,$(GL_ZMAX))
 
 gl-netlists: $(addprefix gl-netlist-,$(GL_NETLISTS))
 
-gl-test: $(VENV_STAMP) gl-netlists
-	$(VENV)/bin/python dv/gl.py --work $(GL_WORK) --zmax $(GL_ZMAX) --tests "$(GL_TESTS)" --seed $(SEED) \
-	  --jobs $(JOBS) $(foreach design,$(GL_NETLISTS),$(call syn_netlist,$(design),$(GL_ZMAX)))
+gl-reset: $(VENV_STAMP) gl-netlists
+	$(GL_RUN) --work $(GL_WORK)/reset --tests ""
+
+gl-test-%: $(VENV_STAMP) gl-netlists
+	$(GL_RUN) --work $(GL_WORK)/$* --tests "$(GL_TESTS)" --gates "$(GL_GROUP_$*)" --skip-reset
+
+gl-test:
+	$(MAKE) -k gl-reset $(addprefix gl-test-,$(GL_GROUPS))
 
 # Python environment
 venv: $(VENV_STAMP)

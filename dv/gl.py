@@ -122,6 +122,7 @@ def main():
     parser.add_argument("--tests", default="test_burst_mix")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--gates", default="", help="modules whose netlists the Verilator model takes, all if empty")
     parser.add_argument("--skip-reset", action="store_true", help="Verilator tests only")
     args = parser.parse_args()
 
@@ -133,14 +134,21 @@ def main():
         print(f"error: netlists missing: {', '.join(missing)}")
         return 1
     copies, tops = prepare(args.netlists, args.work, args.zmax)
-    files, incdirs = sources(copies, tops)
-    print(f"gate level: {', '.join(sorted(tops))}; at RTL: nh_top, nh_dc and what they hold besides")
+    gates = set(args.gates.split()) or tops
+    unknown = gates - tops
+    if unknown:
+        print(f"error: no netlist given for {', '.join(sorted(unknown))}")
+        return 1
 
     outcome = []
     names = [name for name in re.split(r"[,\s]+", args.tests) if name]
     if names:
+        files, incdirs = sources([copy for copy in copies if copy.stem in gates], gates)
+        print(f"Verilator at gate level: {', '.join(sorted(gates))}")
         outcome += verilator_tests(names, args, files, incdirs)
     if not args.skip_reset:
+        files, incdirs = sources(copies, tops)
+        print(f"Icarus at gate level: {', '.join(sorted(tops))}")
         ok, message, took = reset_check(args, files, incdirs)
         print(f"reset check in Icarus: {took:.0f} s")
         outcome.append(("reset_from_x", ok, message))
