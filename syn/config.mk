@@ -109,10 +109,10 @@ export MACRO_PLACE_HALO = 2 2
 
 # The message memory is mostly an array of 44 macros. Repair buffers on its
 # long nets can sit over the array, farther from a free row than detailed
-# placement searches by default (500 sites and 100 rows), so it searches
-# four times as far.
+# placement searches by default (500 sites and 100 rows, 27 um each way), so
+# it searches 100 um each way.
 ifeq ($(DESIGN_NAME),nh_dc_msg)
-  export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
+  export DETAIL_PLACEMENT_ARGS = -max_displacement {100 100}
 endif
 export GDS_ALLOW_EMPTY = fake.*
 
@@ -127,5 +127,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(NH_MACRO_LIBS) $(call nh_models,BC)
 export POST_FINAL_REPORT_TCL = $(NH_ROOT)/syn/nh_corners.tcl
 
 # floorplan
+# The load and unload engines are pin-limited. At 40 % utilization their
+# 17,678 and 8,732 pins do not fit on the die's edge, so their dies are sized
+# for the pins, with room to spare.
 export CORE_UTILIZATION ?= 40
+ifeq ($(DESIGN_NAME),nh_dc_load)
+  export CORE_UTILIZATION = 1.2
+else ifeq ($(DESIGN_NAME),nh_dc_unload)
+  export CORE_UTILIZATION = 7
+endif
 export PLACE_DENSITY ?= 0.60
+
+# timing repair
+ifeq ($(DESIGN_NAME),nh_dc_ctl)
+  export NH_MAX_BUFFER_PERCENT = 40
+  export PRE_CTS_TCL = $(NH_ROOT)/syn/nh_repair.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(NH_ROOT)/syn/nh_repair.tcl
+endif
