@@ -106,14 +106,6 @@ NH_MACRO_LIBS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).l
 
 export ADDITIONAL_LEFS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export MACRO_PLACE_HALO = 2 2
-
-# The message memory is mostly an array of 44 macros. Repair buffers on its
-# long nets can sit over the array, farther from a free row than detailed
-# placement searches by default (500 sites and 100 rows, 27 um each way), so
-# it searches 100 um each way.
-ifeq ($(DESIGN_NAME),nh_dc_msg)
-  export DETAIL_PLACEMENT_ARGS = -max_displacement {100 100}
-endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # corners
