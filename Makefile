@@ -313,9 +313,50 @@ PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.m
 pnr-%: syn-flow-home
 	$(call PNR_FLOW,$*) finish
 
+# The corner report of a layout that finished without it
+pnr-corners-%: syn-flow-home
+	$(call PNR_FLOW,$*) run RUN_SCRIPT=$(abspath syn/nh_corners.tcl) RUN_LOG_NAME_STEM=6_corners
+
 pnr:
 	$(MAKE) -k $(addprefix pnr-,$(PNR_MODULES)); status=$$?; \
 	$(PYTHON) syn/nh_pnr_report.py --work $(PNR_WORK) --zmax $(PNR_ZMAX) $(PNR_MODULES) && exit $$status
+
+# gate-level test
+# make gl-test builds nh_top from the netlists of its distinct modules at
+# ZMAX=64, wired by the RTL above them, and runs the reset check in Icarus
+# started from X with every netlist in, then test_burst_mix in Verilator
+# with one group of netlists at a time. A Verilator model takes about 20 kB
+# a cell, so all of them in one model (about 770,000 cells) would need some
+# 15 GB. The column slices and check-node groups stay at RTL in both, because
+# 64 slices and 8 groups in gates are past what a simulation here holds. The
+# netlists are those of make synth-units.
+GL_ZMAX := 64
+GL_GROUPS := decoder line output ingest
+GL_GROUP_decoder := nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
+GL_GROUP_line := nh_co nh_gs
+GL_GROUP_output := nh_ro nh_rg nh_ct nh_sc
+GL_GROUP_ingest := nh_ig nh_ig_asm
+GL_NETLISTS := $(foreach group,$(GL_GROUPS),$(GL_GROUP_$(group)))
+GL_TESTS ?= test_burst_mix
+GL_WORK := $(abspath $(BUILD)/gl)
+GL_RUN = $(VENV)/bin/python dv/gl.py --zmax $(GL_ZMAX) --seed $(SEED) --jobs $(JOBS) \
+  $(foreach design,$(GL_NETLISTS),$(call syn_netlist,$(design),$(GL_ZMAX)))
+
+.PHONY: gl-test gl-reset gl-netlists
+
+gl-netlist-%: syn-flow-home
+	$(call SYN_FLOW,$*,$(GL_ZMAX)) $(call syn_netlist,$*,$(GL_ZMAX))
+
+gl-netlists: $(addprefix gl-netlist-,$(GL_NETLISTS))
+
+gl-reset: $(VENV_STAMP) gl-netlists
+	$(GL_RUN) --work $(GL_WORK)/reset --tests ""
+
+gl-test-%: $(VENV_STAMP) gl-netlists
+	$(GL_RUN) --work $(GL_WORK)/$* --tests "$(GL_TESTS)" --gates "$(GL_GROUP_$*)" --skip-reset
+
+gl-test:
+	$(MAKE) -k gl-reset $(addprefix gl-test-,$(GL_GROUPS))
 
 # Python environment
 venv: $(VENV_STAMP)
@@ -327,4 +368,4 @@ $(VENV_STAMP):
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/sim_zmax* $(BUILD)/sim_co $(BUILD)/sim_dc_zmax* $(BUILD)/syn $(BUILD)/mutants \
-	  $(BUILD)/blocks $(BUILD)/ci $(BUILD)/coverage
+	  $(BUILD)/blocks $(BUILD)/ci $(BUILD)/coverage $(BUILD)/gl

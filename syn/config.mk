@@ -114,12 +114,28 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(NH_MACRO_LIBS) $(call nh_models,WC)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(NH_MACRO_LIBS) $(call nh_models,BC)
 
+# The final report gives one worst slack over both corners, so each corner
+# is reported on its own after it.
+export POST_FINAL_REPORT_TCL = $(NH_ROOT)/syn/nh_corners.tcl
+
 # floorplan
-# A check node has about 2,100 ports for 9,000 cells, so its core is sized
-# for the pins rather than the cells.
+# Pin-limited parts get dies sized for their pins rather than their cells:
+# the check node has about 2,100 ports for 9,000 cells, and at 40 % the load
+# and unload engines' 17,678 and 8,732 pins do not fit on the die's edge.
 ifeq ($(DESIGN_NAME),nh_dc_cnode)
   export CORE_UTILIZATION ?= 25
+else ifeq ($(DESIGN_NAME),nh_dc_load)
+  export CORE_UTILIZATION ?= 1.2
+else ifeq ($(DESIGN_NAME),nh_dc_unload)
+  export CORE_UTILIZATION ?= 7
 else
   export CORE_UTILIZATION ?= 40
 endif
 export PLACE_DENSITY ?= 0.60
+
+# timing repair
+ifeq ($(DESIGN_NAME),nh_dc_ctl)
+  export NH_MAX_BUFFER_PERCENT = 40
+  export PRE_CTS_TCL = $(NH_ROOT)/syn/nh_repair.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(NH_ROOT)/syn/nh_repair.tcl
+endif
