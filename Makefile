@@ -301,8 +301,8 @@ synth-units:
 # flow's reports. The check-node group is past what one run routes here, so
 # its check node goes through on its own. PNR_MODULES overrides the list.
 PNR_ZMAX := 64
-PNR_MODULES ?= nh_dc_col nh_dc_cnode nh_dc_msg nh_dc_unload nh_dc_load nh_dc_ctl nh_gs nh_ro nh_rg \
-  nh_ct nh_sc nh_co_corr
+PNR_MODULES ?= nh_dc_col nh_dc_cnode nh_dc_msg nh_dc_unload nh_dc_load nh_dc_ctl nh_ig_write nh_ig_open \
+  nh_ig_rd nh_ig_place nh_gs nh_ro nh_rg nh_ct nh_sc nh_co_corr
 PNR_WORK := $(abspath $(BUILD)/pnr)
 PNR_CORES ?= $(JOBS)
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
