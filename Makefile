@@ -194,7 +194,7 @@ equiv-col:
 
 # synthesis
 # make synth maps every distinct module of the full-size design once: the
-# units, the decoder's sub-units and the ingest assembly engine on their own,
+# units, the decoder's sub-units and the ingest parts on their own,
 # then the decoder, ingest and the top with those as black boxes, timed in
 # OpenSTA through models written from the unit netlists. The top's reports
 # add the worst path between each pair of units. synth-units maps the units
@@ -335,7 +335,7 @@ GL_GROUPS := decoder line output ingest
 GL_GROUP_decoder := nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
 GL_GROUP_line := nh_co nh_gs
 GL_GROUP_output := nh_ro nh_rg nh_ct nh_sc
-GL_GROUP_ingest := nh_ig nh_ig_asm
+GL_GROUP_ingest := nh_ig $(SYN_IG_PARTS)
 GL_NETLISTS := $(foreach group,$(GL_GROUPS),$(GL_GROUP_$(group)))
 GL_TESTS ?= test_burst_mix
 GL_WORK := $(abspath $(BUILD)/gl)

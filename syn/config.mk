@@ -55,7 +55,7 @@ export VERILOG_TOP_PARAMS = ZMAX $(ZMAX)
 export SDC_FILE = $(NH_ROOT)/syn/nh_top.sdc
 
 # black boxes
-# The decoder takes its sub-units, ingest its four assembly engines, and the
+# The decoder takes its sub-units, ingest its write path and load parts, and the
 # top its units, as black boxes timed through models written from their own
 # netlists at the same ZMAX. Only timing reads the models. Synthesis keeps the
 # black boxes from the front end, because slang hands each one the parameters
