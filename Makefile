@@ -59,9 +59,14 @@ elab:
 	yosys -q -l $(ELAB_LOG) -p '$(ELAB_SCRIPT)'
 
 # tests
+# The models carry line and cover-point coverage unless COVERAGE=0, and a run
+# of the CI list leaves the data that make coverage checks.
+COVERAGE ?= 1
+COVERAGE_FLAG = $(if $(filter 1,$(COVERAGE)),--coverage,--no-coverage)
+
 test: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests "$(TESTS)" --zmax $(ZMAX) --seed $(SEED) \
-	  --onus $(ONUS) --noisy $(NOISY) --jobs $(JOBS)
+	  --onus $(ONUS) --noisy $(NOISY) --jobs $(JOBS) $(COVERAGE_FLAG)
 
 # unit testbenches and target measurements
 test-co: $(VENV_STAMP)
@@ -93,12 +98,12 @@ TARGET_LOG = $(BUILD)/sim_zmax$(TARGET_ZMAX)/run_seed$(SEED)/$(1)/sim.log
 
 target1: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests test_target1_line_rate --zmax $(TARGET_ZMAX) --seed $(SEED) \
-	  --bursts $(TARGET1_BURSTS) --jobs $(JOBS); status=$$?; \
+	  --bursts $(TARGET1_BURSTS) --jobs $(JOBS) --no-coverage; status=$$?; \
 	grep -o "target 1.*" $(call TARGET_LOG,test_target1_line_rate); exit $$status
 
 target2: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests test_target2_isolation --zmax $(TARGET_ZMAX) --seed $(SEED) \
-	  --onus $(ONUS) --noisy $(NOISY) --bursts $(TARGET2_BURSTS) --jobs $(JOBS); status=$$?; \
+	  --onus $(ONUS) --noisy $(NOISY) --bursts $(TARGET2_BURSTS) --jobs $(JOBS) --no-coverage; status=$$?; \
 	grep -o "target 2.*" $(call TARGET_LOG,test_target2_isolation); exit $$status
 
 # The two forced-stop tests at full size, with Z = 256 codewords of the
@@ -109,22 +114,18 @@ FORCED_STOP_TESTS := test_high_water_no_overflow test_overflow_above_capacity
 .PHONY: forced-stops-256
 
 forced-stops-256: $(VENV_STAMP)
-	$(VENV)/bin/python dv/run.py --tests "$(FORCED_STOP_TESTS)" --zmax 256 --seed $(SEED) --jobs $(JOBS); \
+	$(VENV)/bin/python dv/run.py --tests "$(FORCED_STOP_TESTS)" --zmax 256 --seed $(SEED) --jobs $(JOBS) --no-coverage; \
 	status=$$?; for test in $(FORCED_STOP_TESTS); do \
 	  grep -o "forced stops.*" $(BUILD)/sim_zmax256/run_seed$(SEED)/$$test/sim.log || status=1; done; \
 	exit $$status
 
-# coverage of the CI list on instrumented models, merged and checked against
-# dv/coverage_check/exclusions.csv; the figures are in build/coverage
+# coverage of the last make test, which must have run the whole CI list,
+# merged and checked against dv/coverage_check/exclusions.csv; the figures
+# are in build/coverage
 coverage: $(VENV_STAMP)
-	$(VENV)/bin/python dv/run.py --coverage --zmax $(ZMAX) --seed $(SEED) --onus $(ONUS) --noisy $(NOISY) \
-	  --jobs $(JOBS); status=$$?; \
-	$(VENV)/bin/python dv/coverage_check/report.py && exit $$status
-
-coverage-report: $(VENV_STAMP)
 	$(VENV)/bin/python dv/coverage_check/report.py
 
-.PHONY: coverage coverage-report
+.PHONY: coverage
 
 # mutants, every row of the table unless MUTANT_UNITS names some units
 MUTANT_UNITS ?=

@@ -4,6 +4,7 @@
 import argparse
 import fcntl
 import filecmp
+import functools
 import hashlib
 import os
 import re
@@ -134,9 +135,9 @@ BLOCKS = {
 }
 BLOCK_DIR = ROOT / "build" / "blocks"
 
-# Line, branch and cover-property coverage. The instrumented models have
-# folders of their own under COVERAGE_DIR, so that the mutants keep starting
-# from the plain ones.
+# Line, branch and cover-property coverage. The models are instrumented
+# unless told otherwise, so that one build serves the tests, the coverage
+# and the mutants. The counters cost little simulation time.
 COVERAGE = ("--coverage-line", "--coverage-user")
 COVERAGE_DIR = ROOT / "build" / "coverage"
 
@@ -157,8 +158,8 @@ def parse_args():
     ap.add_argument("--noisy", type=int, default=4)
     ap.add_argument("--bursts", type=int, default=0, help="bursts of the target runs, 0 for their CI length")
     ap.add_argument("--full", action="store_true", help="full-length delineation run of the correlator unit")
-    ap.add_argument("--coverage", action="store_true",
-                    help="instrumented models in build/coverage, with a manifest of the coverage files")
+    ap.add_argument("--coverage", action=argparse.BooleanOptionalAction, default=True,
+                    help="instrumented models, and a manifest of the coverage files in build/coverage")
     ap.add_argument("--jobs", type=int, default=int(os.environ.get("NH_JOBS", len(os.sched_getaffinity(0)))),
                     help="simulator processes at a time and compile jobs per build")
     return ap.parse_args()
@@ -518,19 +519,40 @@ def runner(timeout=None):
     return Limited()
 
 
-def simulate(top, build_dir, test_dir, module, name, seed, plusargs, env, slots, timeout=None):
+@functools.cache
+def testbench_digest():
+    digest = hashlib.sha256()
+    for path in sorted(DV.rglob("*.py")):
+        digest.update(str(path.relative_to(DV)).encode() + path.read_bytes())
+    return digest.hexdigest()
+
+
+def simulate(top, build_dir, test_dir, module, name, seed, plusargs, env, slots, timeout=None, reuse=False,
+             stop=None):
     """Run one cocotb test in its own simulator process; returns (passed, message, seconds).
 
-    A run stopped by the wall-clock limit gets the message "time-out".
+    A run stopped by the wall-clock limit gets the message "time-out". With
+    reuse, a pass is taken from the folder's last run where that run had the
+    same model, testbench, seed, plusargs and environment. Once the stop
+    event is set, a test that has not started yet is not run and fails.
     """
     test_dir = Path(test_dir)
     test_dir.mkdir(parents=True, exist_ok=True)
     xml = test_dir / "results.xml"
+    stamp = Path(build_dir) / "build.stamp"
+    inputs = repr((top, module, name, seed, list(plusargs), sorted(env.items()),
+                   stamp.read_text() if stamp.is_file() else None, testbench_digest()))
+    ran = test_dir / "inputs.txt"
+    if reuse and ran.is_file() and ran.read_text() == inputs and (name, True, "") in results(xml):
+        return True, "", 0.0
+    ran.unlink(missing_ok=True)
     xml.unlink(missing_ok=True)
     for stale in ("coverage.dat", "coverage_top.xml"):
         (test_dir / stale).unlink(missing_ok=True)
     note = ""
     with slots:
+        if stop is not None and stop.is_set():
+            return False, "not run after a failure", 0.0
         start = time.time()
         try:
             runner(timeout).test(test_module=module, hdl_toplevel=top, hdl_toplevel_lang="verilog",
@@ -553,15 +575,19 @@ def simulate(top, build_dir, test_dir, module, name, seed, plusargs, env, slots,
             msg = f"bound checker: {fired[0].strip()}"
     if note:
         ok, msg = False, (msg + note).strip()
+    ran.write_text(inputs)
     return ok, msg, took
 
 
 class Context:
     """Shared limits of one run: memory for builds, simulator processes, compile jobs."""
 
-    def __init__(self, jobs, build_jobs=None, timeout=None, coverage=False):
+    def __init__(self, jobs, build_jobs=None, timeout=None, coverage=False, reuse=False, first_failure=False):
         self.jobs = max(1, jobs)
         self.coverage = coverage
+        self.reuse = reuse
+        # stop the tests of a model at their first failure
+        self.first_failure = first_failure
         # (model, test case, folder) of every simulation
         self.simulated = []
         self.build_jobs = build_jobs or self.jobs
@@ -585,17 +611,66 @@ class Context:
 
     def run_tests(self, top, build_dir, run_dir, cases, seed, plusargs, env):
         """cases: (module, name) pairs, each in its own process; returns {name: (ok, msg, seconds)}."""
+        stop = threading.Event() if self.first_failure else None
+
         def one(case):
             module, name = case
             self.simulated.append((top, name, Path(run_dir) / name))
-            return name, simulate(top, build_dir, Path(run_dir) / name, module, name, seed, plusargs, env,
-                                  self.slots, self.timeout)
+            found = simulate(top, build_dir, Path(run_dir) / name, module, name, seed, plusargs, env,
+                             self.slots, self.timeout, self.reuse, stop)
+            if stop is not None and not found[0]:
+                stop.set()
+            return name, found
 
         with ThreadPoolExecutor(max_workers=max(1, len(cases))) as pool:
             return dict(pool.map(one, cases))
 
 
 # test groups
+def unit_sources(root, file_list, checker, keep=None):
+    """Sources and include folders of one unit's file list, with its bound checker; keep names the files to use."""
+    rtl = Path(root) / "rtl"
+    files, incdirs = expand(rtl / file_list, [], [rtl / "include"])
+    if keep is not None:
+        files = [path for path in files if path.name in keep or path.parent.name == "macros"]
+    if (rtl / "sva" / checker).exists():
+        files.append(rtl / "sva" / checker)
+    return files, incdirs
+
+
+def run_unit(ctx, label, top, model, build_dir, params, module, tests, seed, plusargs, env, run_dir=None,
+             memory=None):
+    """Build a unit model and run each test in its own process; returns (passed, message).
+
+    model is a function that returns the sources and include folders. The
+    simulator runs in another folder, so a relative build folder is made
+    absolute first.
+    """
+    build_dir = Path(build_dir).resolve()
+    try:
+        sources, incdirs = model()
+    except (OSError, ValueError) as exc:
+        return False, f"no {top} sources: {exc}"
+    problem, note, took = ctx.build(top, sources, incdirs, build_dir, params, memory=memory)
+    if problem:
+        return False, f"build of {top} failed: {problem}"
+    say(f"build of {top}{''.join(f' at {key}={value}' for key, value in params.items())}: {took:.0f} s ({note})")
+
+    done = ctx.run_tests(top, build_dir, run_dir or build_dir / f"run_seed{seed}",
+                         [(module, name) for name in tests], seed, plusargs, env)
+    bad = []
+    for name in tests:
+        ok, msg, took = done[name]
+        say(f"{'PASS' if ok else 'FAIL'} {label}.{name} ({took:.0f} s){'' if ok else ': ' + msg}")
+        if not ok:
+            bad.append(f"{name}: {msg}")
+    return not bad, "; ".join(bad)
+
+
+def python_path(*folders):
+    return os.pathsep.join([str(folder) for folder in folders] + os.environ.get("PYTHONPATH", "").split(os.pathsep))
+
+
 def run_top(names, args, plusargs, ctx, build_dir=None, model=None, memory=None):
     """Build nh_top and run the named tests; model is (sources, include folders, extra arguments)."""
     build_dir = Path(build_dir or ROOT / "build" / f"sim_zmax{args.zmax}")
@@ -635,11 +710,6 @@ def run_model_tests():
     return [("model_tests", done.returncode == 0, f"pytest exit {done.returncode}")]
 
 
-def model_folder(ctx, name):
-    """The build folder of an instrumented model, or None for the runner's own folder."""
-    return COVERAGE_DIR / name if ctx.coverage else None
-
-
 def write_manifest(names, outcome, ctx):
     """The tests asked for, their outcomes and the folder of every simulation, for dv/coverage_check/report.py."""
     COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
@@ -654,8 +724,7 @@ def run_co(args, plusargs, ctx):
     import run_co
 
     name = "co_unit_full" if args.full else "co_unit"
-    ok, msg = run_co.run(ROOT, args.seed, full=args.full, plusargs=plusargs, ctx=ctx,
-                         build_dir=model_folder(ctx, "sim_co"))
+    ok, msg = run_co.run(ROOT, args.seed, full=args.full, plusargs=plusargs, ctx=ctx)
     return [(name, ok, msg)]
 
 
@@ -666,16 +735,13 @@ def run_dc(names, args, plusargs, ctx):
     # not hide the other decoder unit tests
     found = []
     if "dc_unit" in names:
-        ok, msg = run_dc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx,
-                             build_dir=model_folder(ctx, "sim_dc"))
+        ok, msg = run_dc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
         found.append(("dc_unit", ok, msg))
     if "dc_turnaround" in names:
-        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround"], plusargs=plusargs, ctx=ctx,
-                             build_dir=model_folder(ctx, "sim_dc"))
+        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround"], plusargs=plusargs, ctx=ctx)
         found.append(("dc_turnaround", ok, msg))
     if "dc_turnaround_decided" in names:
-        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround_decided"], plusargs=plusargs, ctx=ctx,
-                             build_dir=model_folder(ctx, "sim_dc"))
+        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround_decided"], plusargs=plusargs, ctx=ctx)
         found.append(("dc_turnaround_decided", ok, msg))
     if "dc_unit_z256" in names:
         ok, msg = run_dc.run(ROOT, args.seed, plusargs=plusargs, zmax=256, ctx=ctx)
@@ -686,7 +752,7 @@ def run_dc(names, args, plusargs, ctx):
 def run_sc(args, plusargs, ctx):
     import run_sc
 
-    ok, msg = run_sc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx, build_dir=model_folder(ctx, "sim_sc"))
+    ok, msg = run_sc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
     return [("sc_unit", ok, msg)]
 
 
@@ -695,7 +761,7 @@ def run_rg(names, args, plusargs, ctx):
 
     found = []
     if "rg_unit" in names:
-        ok, msg = run_rg.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx, build_dir=model_folder(ctx, "sim_rg_onu"))
+        ok, msg = run_rg.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
         found.append(("rg_unit", ok, msg))
     return found
 
@@ -714,7 +780,7 @@ def main():
         groups.append(run_selfcheck)
     top = [n for n in names if n.startswith("test_")]
     if top:
-        groups.append(lambda: run_top(top, args, plusargs, ctx, build_dir=model_folder(ctx, f"sim_zmax{args.zmax}")))
+        groups.append(lambda: run_top(top, args, plusargs, ctx))
     if "co_unit" in names or "co_unit_full" in names:
         groups.append(lambda: run_co(args, plusargs, ctx))
     if {"dc_unit", "dc_turnaround", "dc_turnaround_decided", "dc_unit_z256"} & set(names):

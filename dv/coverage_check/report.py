@@ -41,7 +41,7 @@ def parse_args():
 def read_manifest(path, any_tests):
     """(tests asked for, [(model, case, folder)]) of the run that wrote the manifest."""
     if not path.is_file():
-        raise Problem(f"no manifest at {path}, run the tests with coverage first")
+        raise Problem(f"no manifest at {path}, run make test on instrumented models first")
     asked, results, cases = [], {}, []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()

@@ -186,8 +186,11 @@ def main():
             print(f"error: {problem}")
         return 1
 
-    # Builds get a share of the cores, so that several of them run at once.
-    ctx = run.Context(args.jobs, timeout=args.timeout)
+    # The models are those of make test, with coverage, so that an unchanged
+    # model and a pass of make test with the same inputs are taken over as
+    # the baseline. Builds get a share of the cores, so that several of them
+    # run at once.
+    ctx = run.Context(args.jobs, timeout=args.timeout, coverage=True, reuse=True)
     start = time.time()
     places = {row["id"]: locate(row) for row in rows}
     for row in rows:
@@ -214,6 +217,8 @@ def main():
 
     # mutants
     ctx.build_jobs = max(1, args.jobs // 4)
+    ctx.reuse = False
+    ctx.first_failure = True
 
     def mutant(row):
         folder = SCRATCH / row["id"]

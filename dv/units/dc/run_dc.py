@@ -54,35 +54,12 @@ def file_list(root):
 def run(root, seed, tests=None, plusargs=(), zmax=64, build_dir=None, ctx=None):
     """Build, then run each test in its own process; returns (passed, message)."""
     sys.path.insert(0, str(Path(root) / "dv"))
-    from run import Context, say
+    from run import Context, python_path, run_unit
 
-    ctx = ctx or Context(len(os.sched_getaffinity(0)))
-    root = Path(root)
-    tests = list(tests or TESTS)
-    # A relative folder is taken from the caller's working directory, and the
-    # simulator runs elsewhere, so it is made absolute first.
-    build_dir = Path(build_dir or root / "build" / f"sim_dc_zmax{zmax}").resolve()
-    try:
-        sources, includes = file_list(root)
-    except OSError as exc:
-        return False, f"no decoder sources: {exc}"
-    problem, note, took = ctx.build("nh_dc", sources, includes, build_dir, {"ZMAX": zmax})
-    if problem:
-        return False, f"build of nh_dc failed: {problem}"
-    say(f"build of nh_dc at ZMAX={zmax}: {took:.0f} s ({note})")
-
-    env = {"NH_SEED": str(seed), "NH_ZMAX": str(zmax),
-           "PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT / "dv" / "model")] +
-                                         os.environ.get("PYTHONPATH", "").split(os.pathsep))}
-    done = ctx.run_tests("nh_dc", build_dir, build_dir / f"run_seed{seed}", [("test_dc", name) for name in tests],
-                         seed, plusargs, env)
-    bad = []
-    for name in tests:
-        ok, msg, took = done[name]
-        say(f"{'PASS' if ok else 'FAIL'} dc_unit.{name} ({took:.0f} s){'' if ok else ': ' + msg}")
-        if not ok:
-            bad.append(f"{name}: {msg}")
-    return not bad, "; ".join(bad)
+    env = {"NH_SEED": str(seed), "NH_ZMAX": str(zmax), "PYTHONPATH": python_path(HERE, ROOT / "dv" / "model")}
+    return run_unit(ctx or Context(len(os.sched_getaffinity(0))), "dc_unit", "nh_dc", lambda: file_list(root),
+                    build_dir or Path(root) / "build" / f"sim_dc_zmax{zmax}", {"ZMAX": zmax}, "test_dc",
+                    list(tests or TESTS), seed, plusargs, env)
 
 
 def main():
