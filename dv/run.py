@@ -522,8 +522,9 @@ def runner(timeout=None):
 @functools.cache
 def testbench_digest():
     digest = hashlib.sha256()
-    for path in sorted(DV.rglob("*.py")):
-        digest.update(str(path.relative_to(DV)).encode() + path.read_bytes())
+    for path in sorted(DV.rglob("*")):
+        if path.is_file() and "__pycache__" not in path.parts:
+            digest.update(str(path.relative_to(DV)).encode() + path.read_bytes())
     return digest.hexdigest()
 
 
