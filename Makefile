@@ -59,10 +59,12 @@ elab:
 	yosys -q -l $(ELAB_LOG) -p '$(ELAB_SCRIPT)'
 
 # tests
-# The models carry line and cover-point coverage unless COVERAGE=0, and a run
-# of the CI list leaves the data that make coverage checks.
-COVERAGE ?= 1
-COVERAGE_FLAG = $(if $(filter 1,$(COVERAGE)),--coverage,--no-coverage)
+# The models carry line and cover-point coverage unless COVER=0, and a run of
+# the CI list leaves the data that make coverage checks. The name is not
+# COVERAGE, because make exports a variable set on its command line and cocotb
+# then starts Python coverage.
+COVER ?= 1
+COVERAGE_FLAG = $(if $(filter 1,$(COVER)),--coverage,--no-coverage)
 
 test: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests "$(TESTS)" --zmax $(ZMAX) --seed $(SEED) \
