@@ -96,7 +96,11 @@ TARGET1_BURSTS ?= 200
 TARGET2_BURSTS ?= 128
 TARGET_LOG = $(BUILD)/sim_zmax$(TARGET_ZMAX)/run_seed$(SEED)/$(1)/sim.log
 
-.PHONY: target1 target2
+.PHONY: target1 target2 operating-point
+
+# Eb/N0 of target 1 at TARGET_ZMAX, from the fixed-point model alone
+operating-point: $(VENV_STAMP)
+	$(VENV)/bin/python dv/model/operating_point.py --z $(TARGET_ZMAX) --jobs $(JOBS)
 
 target1: $(VENV_STAMP)
 	$(VENV)/bin/python dv/run.py --tests test_target1_line_rate --zmax $(TARGET_ZMAX) --seed $(SEED) \
@@ -152,6 +156,17 @@ equiv-dc-links:
 
 .PHONY: equiv-dc-links
 
+# the ingest write path over its geometry classes on a cycle model, then each
+# deliberate fault of the model, which the sweep must catch
+INGEST_SWEEP_FAULTS := gap-on-words empty-run-clears parity-same-cycle
+SWEEP_JOBS ?= 2
+
+ingest-sweep:
+	$(PYTHON) dv/units/ig/sweep.py --jobs $(SWEEP_JOBS)
+	$(foreach fault,$(INGEST_SWEEP_FAULTS),$(PYTHON) dv/units/ig/sweep.py --jobs $(SWEEP_JOBS) --fault $(fault) &&) true
+
+.PHONY: ingest-sweep
+
 # formal proofs at small sizes, and the deliberate faults that each must catch
 FORMAL_JOBS ?= 2
 
@@ -192,7 +207,7 @@ SYN_ZMAX := 256
 SYN_UNIT_ZMAX := 64
 SYN_JOBS ?= 2
 SYN_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
-SYN_IG_PARTS := nh_ig_asm
+SYN_IG_PARTS := nh_ig_place nh_ig_write nh_ig_open nh_ig_rd
 SYN_UNITS := nh_co nh_gs nh_ro nh_rg nh_ct nh_sc
 SYN_WORK := $(abspath $(BUILD)/syn)
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
@@ -289,8 +304,8 @@ synth-units:
 # flow's reports. The check-node group is past what one run routes here, so
 # its check node goes through on its own. PNR_MODULES overrides the list.
 PNR_ZMAX := 64
-PNR_MODULES ?= nh_dc_col nh_dc_cnode nh_dc_msg nh_dc_unload nh_dc_load nh_dc_ctl nh_gs nh_ro nh_rg \
-  nh_ct nh_sc nh_co_corr
+PNR_MODULES ?= nh_dc_col nh_dc_cnode nh_dc_msg nh_dc_unload nh_dc_load nh_dc_ctl nh_ig_write nh_ig_open \
+  nh_ig_rd nh_ig_place nh_gs nh_ro nh_rg nh_ct nh_sc nh_co_corr
 PNR_WORK := $(abspath $(BUILD)/pnr)
 PNR_CORES ?= $(JOBS)
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
@@ -301,9 +316,50 @@ PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.m
 pnr-%: syn-flow-home
 	$(call PNR_FLOW,$*) finish
 
+# The corner report of a layout that finished without it
+pnr-corners-%: syn-flow-home
+	$(call PNR_FLOW,$*) run RUN_SCRIPT=$(abspath syn/nh_corners.tcl) RUN_LOG_NAME_STEM=6_corners
+
 pnr:
 	$(MAKE) -k $(addprefix pnr-,$(PNR_MODULES)); status=$$?; \
 	$(PYTHON) syn/nh_pnr_report.py --work $(PNR_WORK) --zmax $(PNR_ZMAX) $(PNR_MODULES) && exit $$status
+
+# gate-level test
+# make gl-test builds nh_top from the netlists of its distinct modules at
+# ZMAX=64, wired by the RTL above them, and runs the reset check in Icarus
+# started from X with every netlist in, then test_burst_mix in Verilator
+# with one group of netlists at a time. A Verilator model takes about 20 kB
+# a cell, so all of them in one model (about 770,000 cells) would need some
+# 15 GB. The column slices and check-node groups stay at RTL in both, because
+# 64 slices and 8 groups in gates are past what a simulation here holds. The
+# netlists are those of make synth-units.
+GL_ZMAX := 64
+GL_GROUPS := decoder line output ingest
+GL_GROUP_decoder := nh_dc_msg nh_dc_load nh_dc_unload nh_dc_ctl
+GL_GROUP_line := nh_co nh_gs
+GL_GROUP_output := nh_ro nh_rg nh_ct nh_sc
+GL_GROUP_ingest := nh_ig nh_ig_asm
+GL_NETLISTS := $(foreach group,$(GL_GROUPS),$(GL_GROUP_$(group)))
+GL_TESTS ?= test_burst_mix
+GL_WORK := $(abspath $(BUILD)/gl)
+GL_RUN = $(VENV)/bin/python dv/gl.py --zmax $(GL_ZMAX) --seed $(SEED) --jobs $(JOBS) \
+  $(foreach design,$(GL_NETLISTS),$(call syn_netlist,$(design),$(GL_ZMAX)))
+
+.PHONY: gl-test gl-reset gl-netlists
+
+gl-netlist-%: syn-flow-home
+	$(call SYN_FLOW,$*,$(GL_ZMAX)) $(call syn_netlist,$*,$(GL_ZMAX))
+
+gl-netlists: $(addprefix gl-netlist-,$(GL_NETLISTS))
+
+gl-reset: $(VENV_STAMP) gl-netlists
+	$(GL_RUN) --work $(GL_WORK)/reset --tests ""
+
+gl-test-%: $(VENV_STAMP) gl-netlists
+	$(GL_RUN) --work $(GL_WORK)/$* --tests "$(GL_TESTS)" --gates "$(GL_GROUP_$*)" --skip-reset
+
+gl-test:
+	$(MAKE) -k gl-reset $(addprefix gl-test-,$(GL_GROUPS))
 
 # Python environment
 venv: $(VENV_STAMP)
@@ -315,4 +371,4 @@ $(VENV_STAMP):
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/sim_zmax* $(BUILD)/sim_co $(BUILD)/sim_dc_zmax* $(BUILD)/syn $(BUILD)/mutants \
-	  $(BUILD)/blocks $(BUILD)/ci $(BUILD)/coverage
+	  $(BUILD)/blocks $(BUILD)/ci $(BUILD)/coverage $(BUILD)/gl

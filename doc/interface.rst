@@ -203,10 +203,21 @@ Grants
 
 Grants must be sent in time order. The grant port accepts a grant into the
 burst table, which also serves as the grant queue. The table has 128 entries.
-An entry stays allocated from acceptance until the last record of the burst has
-left the output, and ``grant_tready`` is low while no entry is free or while
-the previous grant is still being checked. Acceptance takes up to 32 cycles per
-grant.
+``grant_tready`` is low while no entry is free or while the previous grant is
+still being checked. Acceptance takes up to 32 cycles per grant.
+
+An entry is allocated at acceptance and becomes free again only when both of
+these hold:
+
+- the last record of the burst has left the output;
+- the line is done with the burst: its grant was found late, its window closed
+  on a miss, its last payload word (padding included) has arrived, or the
+  burst was aborted.
+
+Either can come first. On a slow line a burst can deliver its last record
+while its padding still arrives. Its entry then stays allocated until the
+padding has passed or the next window has opened, because a collision in that
+padding still belongs to this burst (see Aborts).
 
 On acceptance the grant is checked. It is rejected when any of these holds:
 
@@ -548,19 +559,42 @@ accepts any split of the burst into a first part of normal records and a second
 part of aborted records. An aborted burst whose codewords were all delivered
 already yields no further record.
 
+The split is bounded for collisions and misses. Count from the cycle in which
+the valid word that decides the abort is presented on ``soft_llr``: the word
+at which the next window opens, or the first valid word after a window that
+closed without a match. A record of the burst that is first presented more
+than ``16 + 3 * ZMAX / 16`` cycles later (28 at ``ZMAX=64``, 64 at
+``ZMAX=256``) is an aborted record. This holds while the sink is ready in
+every cycle, no other abort is decided within those cycles, and no codeword of
+another burst is unloaded from the decoder within them.
+
+The figure adds up as follows. The abort takes effect inside the block 10
+cycles after the word, and from then on no codeword of the burst is taken for
+delivery. A record taken in that cycle reaches the output 5 cycles later when
+nothing is ahead of it. Otherwise up to six items wait ahead of it on the way
+out, each a record beat or a page of at most ``ZMAX / 32`` payload beats. The
+way out reads a page only in a cycle in which the decoder writes none, and a
+codeword of the burst that is being unloaded can write one more page after the
+abort, which adds a cycle. Another burst's unload could add many more, hence
+the last condition.
+
 Each abort increments its global counter (``CNT_MISS``, ``CNT_COLLISION``,
 ``CNT_LATE`` or ``CNT_OVERFLOW``) and sets its interrupt status bit, and a miss
 also increments the ONU's miss counter.
+
+A collision can land in the padding of a burst whose records have all left
+(see the burst table above). It is counted against that burst in
+``CNT_COLLISION`` and sets the collision interrupt bit like any other, and it
+aborts nothing: no record follows, and the next burst, which opened the
+window, is not affected.
 
 Register map
 ------------
 
 All registers are 32 bits wide. Reserved bits read as 0 and ignore writes.
 Reads take at least one wait state and writes none, except writes to the code
-table window and to the per-ONU counters. A per-ONU counter is a read-modify-write
-of a RAM, so its reads and writes wait while an update is in progress, and every
-per-ONU access waits during the 256 cycles after reset in which the RAM is
-cleared. ``pslverr`` is set for an unmapped address, a write to a
+table window. A read of a per-ONU counter takes exactly five wait states,
+whatever the traffic. ``pslverr`` is set for an unmapped address, a write to a
 read-only register, a write of a value out of range, and a refused code table
 command. A refused write changes nothing. Writing a counter clears it to 0,
 whatever the data.
@@ -758,11 +792,29 @@ is not zero, and a status bit is set by its event whether or not it is enabled.
 
 Range checks on writes look at the register's field bits only:
 ``SC_FLOOR``, ``SC_CAP`` and ``SC_QUANTUM`` refuse a value whose bits 5:0 are
-0. A W1C write that meets the event of the same bit leaves the bit set. The
-per-ONU counters take one update every two cycles, with a queue of 16, which is
-far above the record rate.
+0. A W1C write that meets the event of the same bit leaves the bit set.
 ``FRAME_NEXT`` and the profile shadows accept any value, because a profile is
 checked when a grant uses it.
+
+Every counter counts every event at any rate the ports can produce. The
+per-ONU counters take a record and a miss in every cycle, on the same ONU or on
+different ones, without limit and while APB reads and clears them. A record
+reaches ``HIST`` and its ONU's ``ONU_CORR`` or ``ONU_FAILED`` in the cycle after
+its record beat leaves the output, and a miss reaches its ONU's ``ONU_MISS`` in
+the same cycle as ``CNT_MISS``. A converged record adds its corrected-bit
+count to ``ONU_CORR``, so a record with no corrected bits leaves it unchanged,
+and a failed record adds one to ``ONU_FAILED``. Aborted records count nowhere.
+
+A counter read returns the count as it stood at the start of the first access
+cycle of the read (the cycle after setup). It includes every event that
+reached the counter before that cycle and none from that cycle on, although
+``pready`` comes later. A clearing write takes effect in the cycle in which it
+completes (``pready`` high). Events that reached the counter before that cycle
+are wiped, and an event of that cycle or later is counted after the clear. For
+example, if ``ONU_MISS`` of ONU 9 is cleared in cycle 100 and misses of ONU 9
+reach it in cycles 99, 100, 101 and 102, then a read whose first access cycle
+is 102 returns 2. Global, histogram and per-ONU counters follow the same
+rules.
 
 The scheduler registers are not checked against each other. With ``SC_CAP``
 below ``SC_FLOOR`` the floor wins, so a codeword that does not converge stops
@@ -839,7 +891,11 @@ Where two requests meet on one resource, the outcome is as follows.
      - The write arms the load for the next frame start
    * - Counter clear and a counter event in the same cycle
      - The clear applies first and the event is then counted, so the counter
-       reads 1. The same holds for a per-ONU counter and its update.
+       reads 1. The same holds for a per-ONU counter and its event.
+   * - Counter read and a counter event in its first access cycle
+     - The read returns the count without that event
+   * - Record and miss of the same ONU in the same cycle
+     - Both are counted
    * - Two grants with the same start position
      - The second is rejected while the first has not opened
 

@@ -46,17 +46,33 @@ SMALL_PROGRESS = {
     "IDX_W": 2, "BURST_W": 1,
 }
 
+# four ONUs, two to a counter row
+SMALL_ONUS = {"ONU_W": 2}
+
 GS_FILES = ["common/nh_ram_sp.v", "common/nh_fifo.v", "gs/nh_gs_mux.v", "gs/nh_gs_line.v",
             "gs/nh_gs_accept.v", "gs/nh_gs_table.v", "gs/nh_gs_head.v", "gs/nh_gs_abort.v",
             "gs/nh_gs.v", "sva/nh_gs_sva.sv"]
 
-# The head queue, the line counters and the snapshot data become free
-# values. That only widens what the table and the abort unit can see.
-GS_CUTS = ["nh_gs/u_head", "nh_gs/u_line", "nh_gs_table/u_snap"]
-
 RO_FILES = ["common/nh_ram_sp.v", "common/nh_ram_1r1w.v", "common/nh_fifo.v", "ro/nh_ro_ffs.v",
             "ro/nh_ro_age.v", "ro/nh_ro_pages.v", "ro/nh_ro_abort.v", "ro/nh_ro_feed.v",
             "ro/nh_ro_out.v", "ro/nh_ro.v", "sva/nh_ro_sva.sv"]
+
+DC_FILES = ["macros/fakeram7_64x256.v", "common/nh_ram_sp.v", "dc/nh_dc_msg.v", "dc/nh_dc_ctl.v",
+            "sva/nh_dc_sva.sv"]
+# eight block columns, so the column masks stay small
+SMALL_DECODER = {"BT_DEPTH": 4, "TAG_W": 2, "NB_MAX": 8, "COL_W": 3}
+
+# The outcome of the commit checks becomes a free value, so a commit may pass
+# or fail at any time. That only widens what the use counts and slot states
+# can see. The design is flattened when it is read, so the cut names the wire
+# inside the top.
+CT_CUTS = ["nh_ct_fv/w:*commit_ok_s1"]
+
+SC_FILES = ["sc/nh_sc_drr.v", "sc/nh_sc.v", "sva/nh_sc_sva.sv"]
+# four tags and four ONUs, so that every decoder slot can hold its own
+SMALL_SCHEDULER = {"BT_DEPTH": 4, "TAG_W": 2, "ONU_W": 2}
+
+CT_FILES = ["macros/fakeregfile_32x46.v", "common/nh_ram_1r1w.v", "ct/nh_ct_rot.v", "ct/nh_ct.v", "sva/nh_ct_sva.sv"]
 
 PROOFS = [
     # longest first, so that two jobs finish together
@@ -69,7 +85,6 @@ PROOFS = [
         engine="smtbmc bitwuzla",
         mode="bmc",
         depth=18,
-        cuts=["nh_ro_pages/u_page_ram"],
     ),
     Proof(
         name="ro_reach",
@@ -80,7 +95,6 @@ PROOFS = [
         engine="smtbmc bitwuzla",
         mode="cover",
         depth=17,
-        cuts=["nh_ro_pages/u_page_ram"],
     ),
     Proof(
         name="ro_progress",
@@ -91,7 +105,6 @@ PROOFS = [
         engine="smtbmc bitwuzla",
         mode="bmc",
         depth=30,
-        cuts=["nh_ro_pages/u_page_ram"],
         # ro_flow checks the rest at the larger size
         drop=["{top}/c:*u_nh_ro_flow_sva.* {top}/c:*delivery_progress* %d"],
     ),
@@ -104,17 +117,15 @@ PROOFS = [
         engine="smtbmc yices",
         mode="bmc",
         depth=40,
-        cuts=GS_CUTS,
     ),
     Proof(
         name="gs_table",
-        group="burst table: allocation, release, aborts",
+        group="burst table: allocation, release, aborts, names",
         top="nh_gs_fv",
         files=GS_FILES,
         defs=SMALL_BURSTS,
         engine="smtbmc yices",
         depth=40,
-        cuts=GS_CUTS,
         # the use counts pass no induction, because only the grant rate
         # bounds them, and are checked to a depth by gs_uses
         drop=["{top}/c:*u_nh_gs_table_sva.*use_*"],
@@ -128,7 +139,6 @@ PROOFS = [
         engine="smtbmc yices",
         mode="cover",
         depth=40,
-        cuts=GS_CUTS,
     ),
     Proof(
         name="ig_reach",
@@ -146,10 +156,88 @@ PROOFS = [
         files=["ig/nh_ig_slots.v", "sva/nh_ig_sva.sv"],
     ),
     Proof(
+        name="dc_ctl",
+        group="decoder: message banks, reload, one unload per load",
+        top="nh_dc_ctl_fv",
+        files=DC_FILES,
+        defs=SMALL_DECODER,
+        zmax=16,
+        engine="smtbmc bitwuzla",
+        mode="bmc",
+        depth=30,
+        timeout=900,
+    ),
+    Proof(
+        name="dc_reach",
+        group="decoder: the assumptions leave room for traffic",
+        top="nh_dc_ctl_fv",
+        files=DC_FILES,
+        defs=SMALL_DECODER,
+        zmax=16,
+        engine="smtbmc bitwuzla",
+        mode="cover",
+        depth=30,
+        timeout=900,
+    ),
+    Proof(
+        name="ct_uses",
+        group="code table: no open or row write of a slot in use",
+        top="nh_ct_fv",
+        files=CT_FILES,
+        zmax=16,
+        engine="smtbmc yices",
+        mode="bmc",
+        depth=30,
+        cuts=CT_CUTS,
+    ),
+    Proof(
+        name="sc_rules",
+        group="scheduler: pool, floor, soft mark, decisions",
+        top="nh_sc_fv",
+        files=SC_FILES,
+        defs=SMALL_SCHEDULER,
+        zmax=16,
+        engine="smtbmc bitwuzla",
+        mode="bmc",
+        depth=24,
+    ),
+    Proof(
+        name="sc_reach",
+        group="scheduler: the assumptions leave room for traffic",
+        top="nh_sc_fv",
+        files=SC_FILES,
+        defs=SMALL_SCHEDULER,
+        zmax=16,
+        engine="smtbmc bitwuzla",
+        mode="cover",
+        depth=16,
+    ),
+    Proof(
+        name="ct_reach",
+        group="code table: the assumptions leave room for traffic",
+        top="nh_ct_fv",
+        files=CT_FILES,
+        zmax=16,
+        engine="smtbmc yices",
+        mode="cover",
+        depth=16,
+        cuts=CT_CUTS,
+    ),
+    Proof(
         name="rg_count",
         group="event counters: saturation, clear on write",
         top="nh_rg_cnt_fv",
         files=["rg/nh_rg_cnt.v", "sva/nh_rg_sva.sv"],
+    ),
+    Proof(
+        name="rg_onu",
+        group="per-ONU counters: every event counted once",
+        top="nh_rg_onu_fv",
+        files=["common/nh_ram_1r1w.v", "rg/nh_rg_cnt.v", "rg/nh_rg_field.v", "rg/nh_rg_onu.v",
+               "sva/nh_rg_sva.sv"],
+        defs=SMALL_ONUS,
+        engine="smtbmc yices",
+        depth=8,
     ),
 ]
 
@@ -178,16 +266,119 @@ FAULTS = [
         new="hit[b] = hit[b] && table_alloc[b];",
     ),
     Fault(
+        proof="gs_table",
+        file="gs/nh_gs_table.v",
+        old="wire [BT_DEPTH-1:0] last_hot = (co_ig_valid && co_ig_last) ? (one << co_ig_tag) : {BT_DEPTH{1'b0}};",
+        new="wire [BT_DEPTH-1:0] last_hot = co_ig_valid ? (one << co_ig_tag) : {BT_DEPTH{1'b0}};",
+    ),
+    Fault(
         proof="gs_uses",
         file="gs/nh_gs_table.v",
         old="wire to_table = take && (take_slot == SLOT);",
         new="wire to_table = 1'b0;",
     ),
     Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_ctl.v",
+        old="assign s4_slot = issue_slot;",
+        new="assign s4_slot = turn_q + 2'd3;",
+    ),
+    Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_msg.v",
+        old="wire write = s4_write && (s4_slot == b);",
+        new="wire write = s4_write && (p3_slot == b);",
+    ),
+    Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_ctl.v",
+        old="localparam [SETTLE_W-1:0] SETTLE = 3'd5;",
+        new="localparam [SETTLE_W-1:0] SETTLE = 3'd2;",
+    ),
+    Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_ctl.v",
+        old="if (ul_push_valid && (ul_push_slot == k[DSLOT_W-1:0])) st_q[k] <= ST_IDLE;",
+        new="if (ul_push_valid && (ul_push_slot == k[DSLOT_W-1:0]) && !abt_q[k]) st_q[k] <= ST_IDLE;",
+    ),
+    Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_ctl.v",
+        old="((st_q[c] == ST_IDLE) || stop_free[c] ||",
+        new="((st_q[c] != ST_LOAD) || stop_free[c] ||",
+    ),
+    Fault(
+        proof="dc_ctl",
+        file="dc/nh_dc_ctl.v",
+        old="dc_sc_bnd_dslot <= bnd_slot;",
+        new="dc_sc_bnd_dslot <= {1'b0, bnd_slot[0]};",
+    ),
+    Fault(
+        proof="sc_rules",
+        file="sc/nh_sc.v",
+        old="wire bnd_extra_ok = (pool_q >= ONE_ITER) && soft_ok_q;",
+        new="wire bnd_extra_ok = soft_ok_q;",
+    ),
+    Fault(
+        proof="sc_rules",
+        file="sc/nh_sc.v",
+        old="pool_q <= (pool_sum > pool_ceiling) ? rg_sc_pool_max : pool_sum[POOL_W-1:0];",
+        new="pool_q <= pool_sum[POOL_W-1:0];",
+    ),
+    Fault(
+        proof="sc_rules",
+        file="sc/nh_sc.v",
+        old="wire high_water = {1'b0, ig_sc_level} >= high_level;",
+        new="wire high_water = {1'b0, ig_sc_level} + 1'b1 >= high_level;",
+    ),
+    Fault(
+        proof="sc_rules",
+        file="sc/nh_sc.v",
+        old="wire bnd_stopping = (slot_state_q[bnd_slot] == SLOT_STOP);",
+        new="wire bnd_stopping = (slot_state_q[bnd_slot] == SLOT_STOP) || !soft_ok_q;",
+    ),
+    Fault(
+        proof="sc_rules",
+        file="sc/nh_sc.v",
+        old="else soft_ok_q <= ig_sc_level < rg_sc_soft_mark;",
+        new="else soft_ok_q <= ig_sc_level <= rg_sc_soft_mark;",
+    ),
+    Fault(
+        proof="ct_uses",
+        file="ct/nh_ct.v",
+        old="wire open_ok_s2 = (uses_q[slot_s2] == {USE_W{1'b0}}) && !acquire_hit_s2;",
+        new="wire open_ok_s2 = !acquire_hit_s2;",
+    ),
+    Fault(
+        proof="ct_uses",
+        file="ct/nh_ct.v",
+        old="do_row_s2 <= open_q[cmd_slot_s1] && (cmd_row_s1 < MB_MAX);",
+        new="do_row_s2 <= cmd_row_s1 < MB_MAX;",
+    ),
+    Fault(
+        proof="ct_uses",
+        file="ct/nh_ct.v",
+        old="err_s2 <= !(open_q[cmd_slot_s1] && (cmd_row_s1 < MB_MAX));\n"
+            "            refused_s2 <= !(open_q[cmd_slot_s1] && (cmd_row_s1 < MB_MAX));",
+        new="err_s2 <= !(cmd_row_s1 < MB_MAX);\n            refused_s2 <= !(cmd_row_s1 < MB_MAX);",
+    ),
+    Fault(
         proof="rg_count",
         file="rg/nh_rg_cnt.v",
         old="count_q <= {31'd0, count_en};",
         new="count_q <= 32'd0;",
+    ),
+    Fault(
+        proof="rg_onu",
+        file="rg/nh_rg_field.v",
+        old="wire from_s3_at_s1 = valid_s3 && (row_s3 == row_s1);",
+        new="wire from_s3_at_s1 = 1'b0;",
+    ),
+    Fault(
+        proof="rg_onu",
+        file="rg/nh_rg_field.v",
+        old="zero_s2 <= (zero_q[onu_s1] && !event_hits_s1) || clear_hits_s1;",
+        new="zero_s2 <= zero_q[onu_s1] || clear_hits_s1;",
     ),
     Fault(
         proof="ro_flow",
@@ -245,7 +436,7 @@ def write_sby(proof, work, rtl):
         "[script]",
         f"read_slang -D FORMAL -I {include} -G ZMAX={proof.zmax} --top {proof.top} " + " ".join(sources),
         f"prep -top {proof.top}",
-        *[f"cutpoint {cut}" for cut in proof.cuts],
+        *[line for cut in proof.cuts for line in (f"select -assert-min 1 {cut}", f"cutpoint {cut}")],
         *[f"chformal -assert -remove {cells.format(top=proof.top)}" for cells in proof.drop],
         lowering + "setundef -anyseq",
         "",

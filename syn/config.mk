@@ -61,7 +61,7 @@ export SDC_FILE = $(NH_ROOT)/syn/nh_top.sdc
 # black boxes from the front end, because slang hands each one the parameters
 # of its RTL and a Liberty cell has none.
 NH_DC_PARTS := nh_dc_col nh_dc_cng nh_dc_msg nh_dc_ctl nh_dc_load nh_dc_unload
-NH_IG_PARTS := nh_ig_asm
+NH_IG_PARTS := nh_ig_place nh_ig_write nh_ig_open nh_ig_rd
 NH_TOP_UNITS := nh_gs nh_co nh_ig nh_dc nh_ct nh_sc nh_ro nh_rg
 
 ifeq ($(DESIGN_NAME),nh_dc)
@@ -114,6 +114,28 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(NH_MACRO_LIBS) $(call nh_models,WC)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(NH_MACRO_LIBS) $(call nh_models,BC)
 
+# The final report gives one worst slack over both corners, so each corner
+# is reported on its own after it.
+export POST_FINAL_REPORT_TCL = $(NH_ROOT)/syn/nh_corners.tcl
+
 # floorplan
-export CORE_UTILIZATION ?= 40
+# Pin-limited parts get dies sized for their pins rather than their cells:
+# the check node has about 2,100 ports for 9,000 cells, and at 40 % the load
+# and unload engines' 17,678 and 8,732 pins do not fit on the die's edge.
+ifeq ($(DESIGN_NAME),nh_dc_cnode)
+  export CORE_UTILIZATION ?= 25
+else ifeq ($(DESIGN_NAME),nh_dc_load)
+  export CORE_UTILIZATION ?= 1.2
+else ifeq ($(DESIGN_NAME),nh_dc_unload)
+  export CORE_UTILIZATION ?= 7
+else
+  export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.60
+
+# timing repair
+ifeq ($(DESIGN_NAME),nh_dc_ctl)
+  export NH_MAX_BUFFER_PERCENT = 40
+  export PRE_CTS_TCL = $(NH_ROOT)/syn/nh_repair.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(NH_ROOT)/syn/nh_repair.tcl
+endif

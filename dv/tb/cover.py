@@ -1,8 +1,13 @@
 """Cover points of the test plan, sampled from the model's view of each burst."""
 
+from dataclasses import dataclass, field
+
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
-from .regmap import CAUSE_COLLISION, CAUSE_LATE, CAUSE_MISS, CAUSE_OVERFLOW
+from .agents import Agent, read_int
+from .defs import cwd_field
+from .regmap import CAUSE_COLLISION, CAUSE_LATE, CAUSE_MISS, CAUSE_OVERFLOW, SC_FLOOR, SC_HIGH_MARK
+from .tlm import Tlm
 
 LANES = 144
 NEAR = 144
@@ -50,6 +55,109 @@ def sample_miss(window_end):
 @CoverPoint("top.code.reload_under_traffic", bins=[True])
 def sample_reload(payload_on_line):
     pass
+
+
+@CoverPoint("top.sched.high_water_noisy", bins=["held", "forced_stop"])
+def sample_high_water(event):
+    pass
+
+
+DECODER_SLOTS = 4
+HIGH_MARK_RESET = 4
+FLOOR_RESET = 8
+
+
+@dataclass
+class HighWaterEpisode:
+    epoch: object
+    keys: frozenset
+    floor: int
+    forced: set = field(default_factory=set)
+
+
+class HighWaterWatch(Agent):
+    """Cycles with ingest at the high-water mark and a codeword in every decoder slot.
+
+    Each new set of four codewords under the mark is an episode, with the
+    codewords that the scheduler stopped below the floor at an unclean
+    boundary during it. Whether the four are noisy is decided after the run
+    from the model (see sample_high_water_episodes). The mark and the floor
+    follow the APB writes that complete without an error.
+    """
+
+    NETS = ("ig_sc_level", "dc_sc_slot_free", "sc_dc_load_valid", "sc_dc_load_dslot", "sc_dc_load_cwd",
+            "dc_sc_bnd_valid", "dc_sc_bnd_dslot", "dc_sc_bnd_iters", "dc_sc_bnd_clean", "sc_dc_dec_valid",
+            "sc_dc_dec_dslot", "sc_dc_dec_stop")
+
+    def __init__(self, env):
+        super().__init__(env.engine)
+        self.env = env
+        self.episodes = []
+        self.visible = all(hasattr(self.dut, name) for name in self.NETS)
+        if not self.visible:
+            env.log.warning("cover: the scheduler's inter-unit nets are not visible, "
+                            "top.sched.high_water_noisy is not sampled")
+        self.reset_done()
+
+    def reset_done(self):
+        self.high_mark = HIGH_MARK_RESET
+        self.floor = FLOOR_RESET
+        self.slots = {}
+        self.current = None
+
+    def sample(self):
+        if self.engine.in_reset or not self.visible:
+            return
+        dut = self.dut
+        if read_int(dut.psel) and read_int(dut.penable) and read_int(dut.pready) and read_int(dut.pwrite) \
+                and not read_int(dut.pslverr):
+            addr = read_int(dut.paddr) & ~3
+            if addr == SC_HIGH_MARK:
+                self.high_mark = read_int(dut.pwdata) & 0xF
+            elif addr == SC_FLOOR:
+                self.floor = read_int(dut.pwdata) & 0x3F
+
+        # slot contents: codeword, iterations and whether the last one was clean
+        if read_int(dut.sc_dc_load_valid):
+            cwd = read_int(dut.sc_dc_load_cwd)
+            self.slots[read_int(dut.sc_dc_load_dslot)] = [(cwd_field(cwd, "burst"), cwd_field(cwd, "idx")), 0, False]
+        if read_int(dut.dc_sc_bnd_valid):
+            slot = self.slots.get(read_int(dut.dc_sc_bnd_dslot))
+            if slot is not None:
+                slot[1] = read_int(dut.dc_sc_bnd_iters)
+                slot[2] = bool(read_int(dut.dc_sc_bnd_clean))
+        if read_int(dut.sc_dc_dec_valid) and read_int(dut.sc_dc_dec_stop):
+            slot = self.slots.pop(read_int(dut.sc_dc_dec_dslot), None)
+            if self.current is not None and slot is not None and not slot[2] and slot[1] < self.floor:
+                self.current.forced.add(slot[0])
+
+        held = (read_int(dut.ig_sc_level) >= self.high_mark and not read_int(dut.dc_sc_slot_free)
+                and len(self.slots) == DECODER_SLOTS)
+        if not held:
+            self.current = None
+            return
+        keys = frozenset(slot[0] for slot in self.slots.values())
+        if self.current is None or self.current.keys != keys:
+            self.current = HighWaterEpisode(self.env.epoch, keys, self.floor)
+            self.episodes.append(self.current)
+
+
+def sample_high_water_episodes(epoch, preds, episodes):
+    """Episodes in which the model says that none of the four codewords converges within the floor."""
+    by_burst = {p.burst: p for p in preds if p.accepted}
+
+    def noisy(key):
+        p = by_burst.get(key[0])
+        if p is None or key[1] >= len(p.codewords) or p.codewords[key[1]] is None:
+            return False
+        return not Tlm.decode(p.code, p.codewords[key[1]], episode.floor).converged
+
+    for episode in episodes:
+        if episode.epoch is not epoch or not all(noisy(key) for key in episode.keys):
+            continue
+        sample_high_water("held")
+        if episode.forced & episode.keys:
+            sample_high_water("forced_stop")
 
 
 def sample_epoch(epoch, preds):

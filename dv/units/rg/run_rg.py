@@ -1,11 +1,11 @@
-"""Counter saturation of the registers unit: a unit test of the per-ONU counters."""
+"""Unit tests of the per-ONU counters: fields, saturation and event storms."""
 
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-TESTS = ["test_onu_fields", "test_onu_corr_saturates"]
+TESTS = ["test_onu_fields", "test_onu_corr_saturates", "test_onu_storm"]
 ZMAX = 64
-KEEP = {"nh_rg_onu.v", "nh_ram_sp.v", "nh_ram_1r1w.v", "nh_fifo.v"}
+KEEP = {"nh_rg_onu.v", "nh_rg_field.v", "nh_ram_sp.v", "nh_ram_1r1w.v", "nh_fifo.v"}
 
 
 def run(root, seed, tests=None, plusargs=(), ctx=None, build_dir=None):
