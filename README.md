@@ -22,11 +22,14 @@ APB -------> registers and statistics <-----------------------------------------
 - A 128-entry burst table that queues grants ahead of time, with a snapshot of
   the profile and code at acceptance, acceptance checks, late grants, windows
   that close early when the next one opens, and aborts on miss, collision,
-  late grant and ingest overflow.
+  late grant and ingest overflow. An entry is reused only after reorder has
+  delivered the burst's last record and the line can no longer name it, so a
+  collision in a delivered burst's padding is counted and aborts nothing.
 - 144 Hamming-distance correlators on the sign bits for delimiters of up to
   64 bits with a per-profile threshold, and a barrel aligner.
 - Codeword cut with puncturing, shortening, a shortened last codeword and
-  padding, into eight single-port slot memories.
+  padding. Four run sources place the cut into eight slot memories as whole
+  64-position tiles, one macro column each, with no write queue.
 - Layered offset min-sum decoder for base graphs of up to 12 by 64 blocks and
   lifting sizes from 16 to `ZMAX`, four codewords interleaved, one block row
   per cycle, exact early stop.
@@ -41,7 +44,9 @@ APB -------> registers and statistics <-----------------------------------------
   within each burst while bursts overtake each other, with exactly one
   record per granted codeword, aborted ones included.
 - APB4 registers, eight burst profiles with shadow registers, error counters
-  and an interrupt.
+  and an interrupt. Per-ONU counters of corrected bits, failed codewords and
+  delimiter misses take one event per counter in every cycle, with APB reads
+  and clears in between, and an iteration histogram counts every record.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the
 design in [doc/design.rst](doc/design.rst), the review findings with their
@@ -54,18 +59,21 @@ the block through [sw/nh_regs.h](sw/nh_regs.h).
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | Verilog-2005 RTL, one folder per unit, file lists `rtl/nh_*.f`, bound checkers in `rtl/sva/`, simulation models of the memory macros in `rtl/macros/` |
-| `dv/` | cocotb testbench: reference model `dv/model`, environment `dv/tb`, top-level tests `dv/tests`, unit testbenches `dv/units`, the team's codes in `dv/tests/cases`, mutants in `dv/mutants`, the coverage report and its exclusions in `dv/coverage_check` |
+| `dv/` | cocotb testbench: reference model `dv/model`, environment `dv/tb`, top-level tests `dv/tests`, unit testbenches and the ingest sweep `dv/units`, the team's codes in `dv/tests/cases`, mutants in `dv/mutants`, the coverage report and its exclusions in `dv/coverage_check`, the gate-level harness `dv/gl` |
 | `formal/` | Proof wrappers and runner for SymbiYosys |
 | `doc/` | Specification, design description and design review |
-| `syn/` | Flow configuration and constraints for the OpenROAD flow on ASAP7 |
+| `syn/` | Flow configuration, constraints, corner and layout reports for the OpenROAD flow on ASAP7 |
 | `sw/` | C register header |
 
 ## Running
 
 The CI entry point is `bash .ci/run`. It checks the tools, creates a Python
-environment in `build/venv` and runs `make test` with `make lint`, `make elab`
-and `make formal` beside it, then `make coverage` and `make mutants`. On a
-single core it leaves out the mutants and prints that it did.
+environment in `build/venv` and runs `make test`, with `make lint` and
+`make elab` beside everything that follows. The test models are built with
+line coverage, so the one test run also leaves the coverage data, and
+`make coverage` then only merges and checks it, beside `make formal`.
+`make mutants` runs last and starts from the test run's models. On a single
+core it leaves out the mutants and prints that it did.
 
 Single tests take the knobs of the Makefile, for example
 
@@ -81,17 +89,20 @@ as libraries that every model links, so their code is not repeated for each
 of the 64 instances. `make test` builds the top and the unit testbenches side
 by side as far as memory allows, and runs every test in its own simulator
 process, as many at a time as there are cores (`JOBS` overrides this).
+`make test COVER=0` builds the models without coverage.
 
 | Target | What it runs |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on the whole top with its bound checkers, at `ZMAX` 64 and 256 |
 | `test` | TLM self-check, model self-tests, the top-level tests at `ZMAX=64`, and the correlator, decoder, scheduler and per-ONU counter unit testbenches |
-| `formal` | SymbiYosys proofs at small sizes: reorder order, single owners and progress, ingest slot ownership and order, burst table entries and aborts, counter saturation (see `doc/formal.rst`); `formal-faults` plants a fault for each and expects every proof to fail |
-| `coverage` | The CI list again on models built with Verilator line coverage, merged, against 90 % of lines and branches, with every cover point of the test plan (exclusions in `dv/coverage_check/exclusions.csv`, each with its reason) |
-| `mutants` | Every row of the mutant table (deliberate test bugs), each built once at `ZMAX=64` from the objects of the unmutated model, then the equivalence proofs (see `dv/mutants/README.rst`) |
+| `formal` | SymbiYosys proofs at small sizes (see `doc/formal.rst`); `formal-faults` plants a fault for each and expects every proof to fail |
+| `coverage` | Merges the coverage data of the last `make test` run of the CI list and checks it against 90 % of lines and branches, with every cover point of the test plan (exclusions in `dv/coverage_check/exclusions.csv`, each with its reason) |
+| `mutants` | Every row of the mutant table (deliberate test bugs), each built once at `ZMAX=64` from the objects of the test run's model, then the equivalence proofs (see `dv/mutants/README.rst`) |
 | `equiv` | The equivalence proofs of the mutant rows that no test can catch, on their own |
 | `elab` | Yosys reads the whole design and fails on latches, loops, undriven and multiply driven nets |
+| `ingest-sweep` | The ingest write path over every geometry class on a cycle model, then three deliberate faults of that model, each of which the sweep must catch |
 | `test TESTS=test_shortening_sweep_full` | The shortening sweep over every RAM offset, outside the CI list for its length |
+| `operating-point` | The Eb/N0 of target 1, from isolated decodes of the burst mix on the fixed-point model |
 | `target1`, `target2` | Targets 1 and 2 at `TARGET_ZMAX` (256 unless set) with 200 and 128 bursts |
 | `forced-stops-256` | The two forced-stop tests at `ZMAX=256` with full-size codewords |
 | `checker-faults` | Planted faults (deliberate test bugs) in copies of the decoder and scheduler, each of which must fire a named assertion of their bound checkers |
@@ -99,36 +110,43 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | `equiv-col COL_REV=<rev>`, `equiv-dc-links` | The column slice, or the decoder's wiring, proved equal to an earlier revision after a rewrite |
 | `delineation` | Target 4 on the correlator unit, 10,000 bursts and 10,000 noise-only windows |
 | `accuracy` | Target 3 on the reference model |
-| `synth-units` | Each unit and decoder sub-unit at `ZMAX=64` through synthesis and timing at the slow corner |
-| `synth` | Every distinct module of the full-size design once at `ZMAX=256`, then the decoder and the top over black-box timing models |
+| `synth-units` | Each unit and decoder and ingest part at `ZMAX=64` through synthesis and timing at both corners |
+| `synth` | Every distinct module of the full-size design once at `ZMAX=256`, then the decoder, ingest and the top over black-box timing models |
+| `pnr`, `pnr-<module>` | Each distinct module at `ZMAX=64` through the OpenROAD flow to a routed layout, then one line per module from the flow's reports (`syn/nh_pnr_report.py`) |
+| `gl-reset`, `gl-test` | The top built from the netlists of its modules at `ZMAX=64`: the reset check from X in Icarus, and `test_burst_mix` in Verilator with one group of netlists at a time |
 
 ## Results
 
 | Figure | Value | Make target |
 | --- | --- | --- |
-| Delimiter misses at sign-bit error rate 1e-2 (target 4: at most 10 in 10,000) | 0 in 10,000 bursts (64-bit delimiter, `max_err` 8, 4-word window) | `make delineation SEED=4` |
-| False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000 | `make delineation SEED=4` |
+| Delimiter misses at sign-bit error rate 1e-2 (target 4: at most 10 in 10,000) | 0 in 10,000 bursts (64-bit delimiter, `max_err` 8, 4-word window), on an earlier tree with the same correlator | `make delineation SEED=4` |
+| False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000, on the same earlier tree | `make delineation SEED=4` |
 | Fixed point against floating normalized min-sum at FER 1e-2 (target 3: within 0.25 dB) | 0.117 dB (3.048 against 2.931 dB Eb/N0, rate-0.81 code at `Z = 256`, 20,000 codewords per point, 16 iterations) | `make accuracy` |
-| Tests in the CI list | 55 passed, 0 failed, 5 known failures (listed below) at seed 1: TLM self-check, model self-tests, 52 top-level tests, the correlator, decoder, scheduler and per-ONU counter unit testbenches and two decoder turnaround measurements | `make test` |
-| Target 1, line rate at minimum guard, a quarter of the bursts short, 3.15 dB, sink always ready (target: no codeword dropped or stopped by the high-water mark at `ZMAX=256`) | 1,140 codewords in 200 bursts (53 short), none dropped, none stopped, 7.32 iterations on average, 2 failed at the cap | `make target1` |
+| Tests in the CI list | 59 passed, 0 failed, 2 known failures (listed below) at seed 1: TLM self-check, model self-tests, 53 top-level tests, the correlator, decoder, scheduler and per-ONU counter unit testbenches and two decoder turnaround measurements | `make test` |
+| Target 1 operating point: the Eb/N0 at which the burst mix, each codeword decoded on its own, averages the most iterations without going above 8 | 3.10 dB at `Z = 256` (8.69, 7.88 and 7.28 iterations at 3.05, 3.10 and 3.15 dB over 1,000 bursts) | `make operating-point` |
+| Target 1, line rate at minimum guard, a quarter of the bursts short, 3.10 dB, sink always ready (target: no codeword dropped or stopped by the high-water mark, at up to 8 iterations on average, at `ZMAX=256`) | 1,140 codewords in 200 bursts (53 short), none dropped, none stopped, 7.88 iterations on average (7.91 when each is decoded on its own), 30 failed | `make target1` |
 | Target 2, 4 noisy ONUs of 32 at 2.0 dB, quiet ones at 3.15 dB, line at 0.965 words per cycle (target: quiet codewords bit-exact and within 1,500 cycles at `ZMAX=256`) | 496 of 496 quiet codewords match their isolated decode, at most 903 cycles (mean 642) from the last coded bit to the last beat | `make target2` |
 | Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 20 cycles (24 once in 36), 101.0 cycles per floor codeword, when the last iteration is announced, as the scheduler does for codewords that end at the floor, the cap or a refused grant. 24 cycles (28 once), 102.0, when the stop is decided at the boundary, as for converged codewords and forced stops | `make test TESTS="dc_turnaround dc_turnaround_decided"` |
-| Forced stops, 987-bit codewords at `Z = 16` (specification: no overflow while four consecutive codewords start at least 72 cycles apart) | no overflow at one codeword every 30 cycles (34 codewords stopped below the floor), and none at 75 cycles for four. Above the limit, at 7.4 cycles per codeword, 6 bursts aborted on overflow and counted | `make test TESTS="test_high_water_no_overflow test_overflow_above_capacity"` |
-| Forced stops at full size, `Z = 256` codewords of the 12-row code at the full line rate | no overflow: 2-codeword bursts at 30 cycles per codeword (closest four 88 cycles apart), 3,400-bit codewords that do not converge with four consecutive ones 74 cycles apart, and the shortest codewords 65 cycles apart | `make forced-stops-256` |
-| Short two-codeword bursts at minimum guard, `ZMAX=64` at a quarter of the line rate | 5.69 iterations on average, 3 codewords stopped below the floor, no overflow | `make test TESTS=test_short_burst_stress` |
-| RTL coverage over the CI list (target: 90 % of lines and branches) | 100 % of lines (2,429) and branches (846) that remain after the exclusions: checker files, macro models and library wrappers, and 12 lines each with its reason (four state defaults, the ingest overrun guards, paths of a codeword under one word, the scheduler's boundary while loading). All 10 cover points of the test plan with every bin, and the checkers' cover properties | `make coverage` |
-| Formal proofs | 9 of 9 pass: ingest slots, burst table and counters unbounded; reorder order and owners bounded to 18 cycles, its progress bound to 30, code slot uses to 40; 3 cover runs reached. 7 of 7 planted faults caught | `make formal`, `make formal-faults` |
-| Decoder and scheduler checkers against planted faults | 18 of 19 faults stopped by an assertion of the bound checkers (4 of them by another assertion than the one aimed at), 1 missed, 438 s with 3 jobs | `make checker-faults` |
-| Mutants (30 rows, deliberate test bugs) | 23 killed, 7 proved equivalent, 0 waived, 0 not counted, 702 s on a clean clone with 8 cores | `make mutants` |
-| Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 117 s | `make equiv` |
-| Build of the `nh_top` simulation model at `ZMAX=64` (figure: under 5 minutes on 8 cores) | 127 s on a clean clone with 8 cores (verilate 51, C++ 50) after the two decoder libraries (28 and 49 s). At `ZMAX=256` about 5 minutes and 1.2 GB | `make test` in `bash .ci/run`, `make target1` |
-| `bash .ci/run` on a clean clone with an empty HOME | 32 minutes with 8 cores, exit 0: `make test` 354 s with `make lint` (754 s) and `make elab` (257 s) beside it, then `make formal` 154 s, `make coverage` 307 s and `make mutants` 702 s | |
+| Forced stops, 987-bit codewords at `Z = 16` (specification: no overflow while four consecutive codewords start at least 72 cycles apart) | no overflow at one codeword every 30 cycles, and none at 75 cycles for four. Above the limit, at 7.4 cycles per codeword, bursts are aborted on overflow and counted | `make test TESTS="test_high_water_no_overflow test_overflow_above_capacity"` |
+| Forced stops at full size, `Z = 256` codewords of the 12-row code at the full line rate | both tests pass with no overflow, on the ingest with tile writes | `make forced-stops-256` |
+| Ingest write path over every geometry class at `ZMAX=64` (a cycle model of the cut and the four run sources) | 194,878 geometries, every transmitted position written exactly once, no slot fed by two sources in a cycle; each of 3 deliberate faults of the model caught | `make ingest-sweep` |
+| Shortening sweep over every RAM offset at the top level | passes | `make test TESTS=test_shortening_sweep_full` |
+| RTL coverage over the CI list (target: 90 % of lines and branches) | 100 % of lines (2,334) and branches (814) that remain after the exclusions: checker files, macro models and library wrappers, and 7 lines each with its reason (four state defaults, paths of a codeword under one word, the scheduler's boundary while loading). All 11 cover points of the test plan with every bin, the high-water case with noisy codewords in all four decoder slots among them, and the checkers' cover properties | `make coverage` |
+| Formal proofs | 16 of 16 runs pass, 216 s on 2 cores: the proofs of ingest slots, the burst table (with the naming of free entries), the global counters and the per-ONU counters unbounded; reorder order and owners bounded to 18 cycles, its progress to 30, code slot uses in the sequencer to 40, decoder slot control and message banks to 30, scheduler to 24, code table uses to 30; 6 cover runs reached. 24 of 24 planted faults caught | `make formal`, `make formal-faults` |
+| Decoder and scheduler checkers against planted faults | 18 of 19 faults stopped by an assertion of the bound checkers, 1 missed, on the tree before the scheduler checker was rewritten on ports. Its 12 scheduler faults again after the rewrite: 11 caught, the same one missed | `make checker-faults` |
+| Mutants (30 rows, deliberate test bugs) | 22 killed, 7 proved equivalent, 1 survivor waived with its reason (M33, listed below), 0 not counted, 1,829 s on 2 cores. Three rows left the table because their lines left with the ingest engines and the per-ONU counter queue, and a later draw added M33 to M35 | `make mutants` |
+| Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 195 s | `make equiv` |
+| Gate-level reset from X in Icarus, every unit, decoder part and ingest engine as its netlist at `ZMAX=64` (column slices, check-node groups, `nh_dc` and `nh_top` at RTL), on the tree before the ingest and counter changes | 0 unknown control outputs in the 32 cycles after reset | `make gl-reset` |
+| `test_burst_mix` with one group of netlists at a time in Verilator, the rest at RTL, same tree | passes with the decoder parts, with `nh_ro`, `nh_rg`, `nh_ct` and `nh_sc`, and with `nh_co` and `nh_gs` in gates. The ingest group was not run | `make gl-test` |
+| `bash .ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` | 59 minutes (3,553 s), exit 0, with the machine's other cores running layout and synthesis: `make test` 1,483 s with `make lint` (1,447 s) and `make elab` (476 s) beside it and the steps after it, then `make formal` 216 s beside `make coverage` 3 s, then `make mutants` 1,829 s | |
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
 (ideal clocks, no buffering, no wire load, 972 ps assumed on each unit's
 ports), each distinct module once, with both corners, as `make synth` runs it.
-Ingest maps its assembly engine once and is timed over the engine's model, as
-the decoder is over its parts and the top over the units' models. The whole
+Ingest, the decoder and the top are timed over the models of their parts. The
+table is the last full `make synth` run, before the ingest, burst table and
+per-ONU counter changes, so its ingest rows give the assembly engines that
+the tile writes replaced. The whole
 design is 13.2 million cells, of which the decoder is 11.7 million against the
 plan's 4.5 million, almost all of it the 64 column slices.
 
@@ -151,35 +169,66 @@ plan's 4.5 million, almost all of it the 64 column slices.
 | `nh_ct` | 1 | 7,679 | 7,679 | 1,201 | 13 | +1,435 | -60.0 |
 | `nh_sc` | 1 | 4,029 | 4,029 | 221 | 0 | +124 | -20.0 |
 
-Every module and every path between units meets setup at both corners. The
-worst paths between units after `nh_dc` to `nh_sc` are `nh_rg` to `nh_sc`
-(+1,121 ps), `nh_gs` to `nh_ct` (+1,126) and `nh_dc` to `nh_ig` (+1,128).
-`nh_dc_msg`'s worst path ends at `bank_read`, which only the checker uses.
-Hold is negative before placement wherever a port or flop drives a flop or
-macro directly, by 13 to 60 ps, against 40 ps of minimum input delay, 50 ps of
-clock uncertainty and the macros' 50 ps hold time, and is left to the layout
-flow's repair. `nh_dc` and `nh_top` were timed over the models of the column
-slice and scheduler as they were before this version's changes to both, and
-the burst table's held-tag mask in `nh_gs` was added after the run.
+Every module and every path between units met setup at both corners in that
+run. The worst paths between units after `nh_dc` to `nh_sc` were `nh_rg` to
+`nh_sc` (+1,121 ps), `nh_gs` to `nh_ct` (+1,126) and `nh_dc` to `nh_ig`
+(+1,128). `nh_dc_msg`'s worst path ends at `bank_read`, which only the checker
+uses. Hold is negative before placement wherever a port or flop drives a flop
+or macro directly, by 13 to 60 ps, against 40 ps of minimum input delay, 50 ps
+of clock uncertainty and the macros' 50 ps hold time, and is left to the
+layout flow's repair.
+
+Ingest before and after the tile write path, before placement, as
+`make synth-units` (`ZMAX=64`) and `make syn-nh_ig-256` (the ingest part of
+`make synth`) map it, with its parts as black boxes of `nh_ig` and each part
+mapped once. The figures of the assembly engines are those of the previous
+synthesis runs.
+
+| Ingest | Cells | Flops | Macros | Worst setup slack WC (ps) |
+| --- | --- | --- | --- | --- |
+| `ZMAX=64`, assembly engines | 423,811 | not measured | 32 | not measured |
+| `ZMAX=64`, tile writes: `nh_ig` 18,115, `nh_ig_place` 4 × 18,599, `nh_ig_write` 43,222, `nh_ig_open` 27,649, `nh_ig_rd` 22,227 | 185,609 | 13,873 | 32 | +377 (`nh_ig_write`) |
+| `ZMAX=256`, assembly engines: `nh_ig` 178,863, `nh_ig_asm` 4 × 270,932 | 1,262,591 | 100,945 | 128 | +12 (`nh_ig_asm`) |
+| `ZMAX=256`, tile writes: `nh_ig` 18,243, `nh_ig_place` 4 × 18,847, `nh_ig_write` 119,669, `nh_ig_open` 27,855, `nh_ig_rd` 82,673 | 323,828 | 16,999 | 128 | +294 (`nh_ig_write`); `nh_ig`'s own logic not timed, its timing run was killed for memory |
+
+The burst table's and the per-ONU counters' changes were mapped at
+`ZMAX=64` (`make syn-unit-nh_gs-64`, `make syn-unit-nh_rg-64`): `nh_gs` is 66,674 cells and 10,977 flops with +231 ps of
+setup slack, and `nh_rg` 43,127 cells, 7,047 flops and 36 macros with
++1,149 ps. The table above gives both as they were before.
+
+Layout at `ZMAX=64` with the stock flow on ASAP7, one module at a time, 360
+MHz at both corners, as `make pnr` runs it (`syn/nh_pnr_report.py` reads the
+figures). Ports are timed against the clock as it reaches the block's
+registers, because each port meets a register of a neighbouring unit at the
+same depth of the clock tree. The check-node group (about 72,000 cells) is
+past what one run routes here, so its check node runs on its own. Only the
+modules below have been through the whole flow so far.
+
+| Module | Cells | Area (um2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Router DRC | Unrouted nets |
+| --- | --- | --- | --- | --- | --- | --- |
+| `nh_dc_cnode` | 10,679 | 1,055.8 | +219.0 / +525.2 | +72.1 / +10.8 | 0 | 0 |
+| `nh_dc_ctl` | 23,263 | 3,146.1 | +43.5 / +433.7 | +16.5 / -5.4 | 0 | 0 |
 
 ## Known issues
 
 | Issue | Reason or figure |
 | --- | --- |
-| CI on 2 cores | A tree of this version before its last few changes took 87 minutes under `taskset -c 0,1`, on a machine shared with other jobs: `make test` 31 minutes with `make lint` (36) and `make elab` beside it, `make coverage` 18, `make mutants` 37. Its proofs ran beside lint and the tests then, and two of them passed their wall-clock limit, so the proofs now run on their own after the tests. The final tree has not been run on 2 cores. Inside the 120-minute limit, but far over the 30-minute aim, and with 8 cores the run is 32 minutes |
-| A collision in the padding of a delivered burst | The burst table entry is freed when the burst's last record leaves, while the line may still carry the burst's padding. A collision that lands there is dropped, so `CNT_COLLISION` misses it (`test_abort_after_delivery`, 5 of 8 counted, a listed failing test). Worse, if a later grant has taken the freed tag meanwhile, the collision lands on the new burst and reorder releases an entry that is not allocated (`test_tag_reuse_after_delivery`, a listed failing test), so one burst's abort reaches another. A fix that keeps the entries of the line's recent bursts out of the free search passed that test, but it broke the burst table's proofs (a held entry can leave the offered set during an acceptance, which the proof's free mask allowed), so it is not in this tree |
-| Per-ONU miss counts under a miss storm | Misses on consecutive words at full rate push per-ONU counter updates faster than the queue of 16 drains at one update every two cycles, so updates are lost and `ONU_MISS` falls short (`test_miss_storm_counters`, a listed failing test). The specification's statement that the queue is far above the record rate holds for records, not for misses |
+| CI on 2 cores | `bash .ci/run` took 59 minutes under `taskset -c 0,1`, just under the 60-minute figure and well inside the 120-minute limit. `make mutants` is half of it, because every top-level row verilates the whole top again. The 8-core run was not measured on this tree (an earlier tree took 32 minutes on 8 cores, against 30) |
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround`, a listed failing test). Converged codewords and forced stops are decided at the boundary and cost 24 (`dc_turnaround_decided`, a listed failing test) |
-| The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords: no overflow with four consecutive codewords 74 cycles apart, nor at 65 cycles, the closest the line brings the shortest codewords at that size, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
-| The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate. A rewrite of the slice's selects, rotator and adders took 6.5 % off at 256 and 17 % at 64 |
-| Synthesis is before placement and partly dated | Figures are before placement, with negative hold everywhere a port or flop drives a flop or macro directly. `nh_dc` and `nh_top` were timed over the earlier column slice and scheduler, and `nh_gs` was not run again after its held-tag mask. The control unit's `p1_slot` drives the 64 column slices unbuffered (fanout 65, 3.3 ns slew) and needs buffering at placement. `make synth` from a clean tree takes about 2.5 hours one job at a time, most of it the ingest engine's timing models (28 minutes per corner) |
-| Ingest grew by three quarters | Four assembly engines, each with its own rotators, take `nh_ig` from 242,623 to 423,811 cells at `ZMAX=64` (`make synth-units`) and to 1.26 million at `ZMAX=256`. Sharing the rotators per cut segment is not built |
-| Lint at full size takes minutes | `make lint-verilator-256` takes about 6 minutes and 5.4 GB, spent in Verilator's optimization of the whole flattened design. `-fno-dfg` halves it but brings UNOPTFLAT warnings in other units, so it is not used. Models that link the decoder libraries print UNOPTFLAT warnings, because a library's wrapper makes every output depend on every input. Building one side without the library did not finish in 15 minutes at 3.5 GB |
-| The equivalence proofs are not run through eqy or mcy | Each proof is a SymbiYosys run (`abc` signal correspondence and `pdr`) on a Yosys miter of the whole module from reset, because eqy's partitioned proof cannot hold a reset-value fault in the partition of the mutated register. M29's proof is undecided after 400 s at `ZMAX=64` and is proved at 16, a size no build ships. The proofs tie off x bits of out-of-range selects as 0 in both copies, and two rows (M03, M30) rely on a rule about a neighbouring module's output that is proved on that module |
-| Assertion changes | The decoder can withdraw a free slot in the cycle of the scheduler's load pulse while four unloads wait (the fix of D2), and the load still lands. The decoder's and the scheduler's checkers now check the slot against the decision cycle (row D4) |
-| Assumptions of the abort tests | The specification gives no time from an abort to the output, so `test_abort_stages` expects a record first shown more than 16 cycles after the abort to be aborted. Only collisions can be timed into a chosen stage from the ports |
-| Not checked by a test | Saturation of `ONU_FAILED` and `ONU_MISS`, which count by one and would need 2^32 updates (`ONU_CORR` saturates in `make test-rg`, and the global counters are proved in `make formal`) |
-| Checker weaknesses | In `make checker-faults` a scheduler fault that issues admissions in back-to-back cycles is not caught: the second command is dropped at the head check, so nothing is seen at the ports, and it is not proved equivalent. Several scheduler properties take the design's own terms (`high_water`, `bnd_grant`, `soft_ok_q`, `drr_win`) as inputs, so a fault in how those are computed passes the checker and only the scheduler testbench's rule checker sees it. The decoder unit test `test_abort_train_unload_queue` does not reach its crowded queue at `ZMAX=16` and runs at 64 only |
-| Formal proofs are shallow in reorder | `ro_flow` is bounded to 18 cycles and sees about two codewords per burst; run time grows steeply beyond. `gs_uses` reaches about one accepted grant. Some assumptions of the proof environments are not in the specification: a descriptor is loaded at least 2 cycles after admission, at most 2 pages per codeword at the reduced size, a fixed codeword count per tag. Not proved at all: the cut and assembly in ingest, the correlator, the decoder, the scheduler, the code table and the per-ONU counters |
-| Coverage limits | The report excludes, each with its reason in `dv/coverage_check/exclusions.csv`, four state-register defaults, the ingest overrun guards (bounded by the design description's enumeration of five write-queue entries, which was not run again), the paths of a non-last codeword shorter than one word (acceptance refuses it), and the scheduler's boundary of a slot still counted as loading (the fastest legal code reaches its first boundary 24 cycles after the load command, against the 20-cycle load timer). Toggle and expression coverage are not collected, code that elaborates only at other `ZMAX` values is not measured, and the case of high water while noisy codewords hold all four decoder slots has no cover point |
-| Layout | `make pnr` is not built |
+| Target 1 failures at its operating point | At 3.10 dB, 30 of the 1,140 codewords end failed, against about 4 that the model does not converge within the cap when each is decoded on its own. The others are refused extra iterations by the shared pool at full load. The target counts no dropped codeword, and none is dropped |
+| The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
+| The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate |
+| Synthesis is before placement and partly dated | `make synth` was not run on this tree. The table's figures are before placement, with negative hold wherever a port or flop drives a flop or macro directly. `nh_dc`, `nh_top`, `nh_co`, `nh_ro`, `nh_ct` and `nh_sc` were timed over earlier models. The control unit's `p1_slot` drives the 64 column slices unbuffered (fanout 65, 3.3 ns slew) and needs buffering at placement. `make synth` from a clean tree takes hours one job at a time |
+| Layout is incomplete | Two of the 16 modules of `make pnr` have been through the flow: the check node passes every check, and the decoder control misses hold at the fast corner by 5.4 ps (its first run with the larger hold-buffer limit). The column slice was killed for memory in detailed routing at 7.8 GB while other jobs ran. The message memory failed detailed placement around its 44 macros, which no change has fixed. The load and unload engines are pin-limited and now get dies sized for their pins (1.2 % and 7 % utilization), not yet run. The ingest parts, `nh_rg`, `nh_ct`, `nh_sc`, `nh_ro`, `nh_gs` and `nh_co_corr` have not been run. `nh_gs` (66,674 cells), `nh_ro` (70,468) and the correlator `nh_co_corr` (73,639, with no sub-module or size parameter) are past the 60,000 cells that one run routes here, and the rest of `nh_co` (about 27,000 cells) and the own logic of `nh_ig` and `nh_dc` are in no run |
+| Gate-level test is partial | The netlists are those of `make synth-units` before the ingest and per-ONU counter changes, and the ingest group was not run in `test_burst_mix`. The column slices, check-node groups, `nh_dc` and `nh_top` stay at RTL, the bound checkers are left out, and Verilator uses the harness's own flop models, because it cannot read the PDK's flop tables. One model with every netlist would need about 15 GB |
+| The ingest write path's bound is shown on a model | `make ingest-sweep` checks a cycle model of the cut and the four run sources, not the RTL, and sweeps codes with `K` up to 160 after reducing puncturing of 64 or more to a swept case. Longer codes and the mapping of tiles to RAM words at `ZMAX` 128 and 256 are covered by the RTL tests (the shortening sweeps, the lane offsets, the forced stops at full size) and by the ingest checker's assertions in every test, not exhaustively |
+| The per-ONU counters are large in memory | Each of the three counters has a RAM for its read-modify-write and a second copy for APB reads, 36 `fakeregfile_32x46` macros in all, against one 256-word RAM before, so that APB never takes a cycle from the events |
+| Lint at full size takes minutes and memory | `make lint-verilator-256` takes about 12 minutes on a loaded core and peaks at 7.4 GB, spent in Verilator's optimization of the whole flattened design. `-fno-dfg` halves it but brings UNOPTFLAT warnings in other units, so it is not used. Models that link the decoder libraries print UNOPTFLAT warnings, because a library's wrapper makes every output depend on every input |
+| The equivalence proofs are not run through eqy or mcy | Each proof is a SymbiYosys run (`abc` signal correspondence and `pdr`) on a Yosys miter of the whole module from reset, because eqy's partitioned proof cannot hold a reset-value fault in the partition of the mutated register. M29's proof runs at `ZMAX=16`, a size no build ships. The proofs tie off x bits of out-of-range selects as 0 in both copies, and two rows (M03, M30) rely on a rule about a neighbouring module's output that is proved on that module |
+| One mutant row is waived | M33, a reset value of the cut's open-codeword flag, survives every test: each burst's first word ignores the flag and writes it, and before that it reaches only `ig_cmd_fresh` while no command is valid. The miter compares outputs without their valid, so `make equiv` refutes it in cycle 0 and the row is waived with that reason |
+| Assertion changes | The decoder can withdraw a free slot in the cycle of the scheduler's load pulse while four unloads wait (the fix of D2), and the load still lands. The decoder's and the scheduler's checkers check the slot against the decision cycle (row D4) |
+| The abort bound's conditions | The specification bounds the time from a collision or miss to the first aborted record (16 + 3·`ZMAX`/16 cycles) while the sink is always ready, no other abort is decided and no other burst's codeword is unloading. It was derived by reading the design, not proved. `test_abort_stages` checks it with a sink that is ready in 80 % of cycles and stalls on purpose in some stages |
+| Not checked by a test | Saturation of `ONU_FAILED` and `ONU_MISS`, which count by one and would need 2^32 updates in simulation. It is proved on 3-bit counters (`rg_onu`), and `ONU_CORR` saturates in `make test-rg` |
+| Checker weaknesses | In `make checker-faults` a scheduler fault that issues admissions in back-to-back cycles is not caught: the second command is dropped at the head check, so nothing is seen at the ports, and it is not proved equivalent. The decoder unit test `test_abort_train_unload_queue` does not reach its crowded queue at `ZMAX=16` and runs at 64 only |
+| Formal proofs are bounded in reorder, the decoder, the scheduler and the code table | Reorder is bounded to 18 cycles (about two codewords per burst), decoder control to 30, the scheduler to 24 and the code table to 30. `pdr` and k-induction did not close the last three. The decoder proof does not reach an announced last iteration (about 45 cycles), and that every load is eventually unloaded is not proved. Some assumptions of the proof environments are not checked by an assertion (listed in `doc/formal.rst`). `ro_flow` passed its 600-second limit once under load and passed alone. Not proved: the ingest cut and write path, the correlator, the column slices, the check-node groups, load and unload |
+| Coverage limits | The report excludes, each with its reason in `dv/coverage_check/exclusions.csv`, four state-register defaults, the paths of a non-last codeword shorter than one word (acceptance refuses it), and the scheduler's boundary of a slot still counted as loading. Toggle and expression coverage are not collected, and code that elaborates only at other `ZMAX` values is not measured. |
