@@ -139,6 +139,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Gate-level reset from X in Icarus, every unit, decoder part and ingest engine as its netlist at `ZMAX=64` (column slices, check-node groups, `nh_dc` and `nh_top` at RTL), on the tree before the ingest and counter changes | 0 unknown control outputs in the 32 cycles after reset | `make gl-reset` |
 | `test_burst_mix` with one group of netlists at a time in Verilator, the rest at RTL, same tree | passes with the decoder parts, with `nh_ro`, `nh_rg`, `nh_ct` and `nh_sc`, and with `nh_co` and `nh_gs` in gates. The ingest group was not run | `make gl-test` |
 | `bash .ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` | 59 minutes (3,553 s), exit 0, with the machine's other cores running layout and synthesis: `make test` 1,483 s with `make lint` (1,447 s) and `make elab` (476 s) beside it and the steps after it, then `make formal` 216 s beside `make coverage` 3 s, then `make mutants` 1,829 s | |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 21 minutes (1,265 s), exit 0: `make test` 298 s with `make lint` (759 s) and `make elab` (182 s) beside it, then `make formal` 191 s beside `make coverage` 2 s, then `make mutants` 755 s | |
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
 (ideal clocks, no buffering, no wire load, 972 ps assumed on each unit's
@@ -213,7 +214,7 @@ modules below have been through the whole flow so far.
 
 | Issue | Reason or figure |
 | --- | --- |
-| CI on 2 cores | `bash .ci/run` took 59 minutes under `taskset -c 0,1`, just under the 60-minute figure and well inside the 120-minute limit. `make mutants` is half of it, because every top-level row verilates the whole top again. The 8-core run was not measured on this tree (an earlier tree took 32 minutes on 8 cores, against 30) |
+| CI on 2 cores | `bash .ci/run` took 59 minutes under `taskset -c 0,1`, just under the 60-minute figure and well inside the 120-minute limit. `make mutants` is half of it, because every top-level row verilates the whole top again. With 8 cores the run takes 21 minutes |
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround`, a listed failing test). Converged codewords and forced stops are decided at the boundary and cost 24 (`dc_turnaround_decided`, a listed failing test) |
 | Target 1 failures at its operating point | At 3.10 dB, 30 of the 1,140 codewords end failed, against about 4 that the model does not converge within the cap when each is decoded on its own. The others are refused extra iterations by the shared pool at full load. The target counts no dropped codeword, and none is dropped |
 | The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
