@@ -214,7 +214,7 @@ modules below have been through the whole flow so far.
 
 | Issue | Reason or figure |
 | --- | --- |
-| CI on 2 cores | `bash .ci/run` took 59 minutes under `taskset -c 0,1`, just under the 60-minute figure and well inside the 120-minute limit. `make mutants` is half of it, because every top-level row verilates the whole top again. With 8 cores the run takes 21 minutes |
+| CI on 2 cores | `bash .ci/run` took 59 minutes under `taskset -c 0,1`, against the half hour that CI aims at, and 21 minutes with 8 cores. `make mutants` is half of the 2-core run, because every top-level row verilates the whole top again |
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround`, a listed failing test). Converged codewords and forced stops are decided at the boundary and cost 24 (`dc_turnaround_decided`, a listed failing test) |
 | Target 1 failures at its operating point | At 3.10 dB, 30 of the 1,140 codewords end failed, against about 4 that the model does not converge within the cap when each is decoded on its own. The others are refused extra iterations by the shared pool at full load. The target counts no dropped codeword, and none is dropped |
 | The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
