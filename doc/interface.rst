@@ -17,8 +17,9 @@ Clock and reset
 
 There is one clock, ``clk`` (360 MHz), for the soft bits, the core, the grant
 port, APB and the output. ``rst_n`` is asynchronous and active low. It is
-synchronized inside the block, so internal reset ends on the second rising edge
-of ``clk`` after ``rst_n`` rises.
+synchronized inside the block and released to each unit through a register of
+its own, so internal reset ends on the third rising edge of ``clk`` after
+``rst_n`` rises.
 
 Reset clears every piece of state: the burst table, the frame counter and its
 synchronization, every ingest slot, decoder slot, reorder descriptor and page,
@@ -30,7 +31,10 @@ While the logic behind a port is in reset, the port accepts no transfer:
 ``grant_tready`` and ``out_tvalid`` are low, ``pready`` is low, and soft bits
 are ignored. After reset the grant port stays closed until the frame counter
 has been loaded (see Frame and word counting). APB accepts an access in the
-first cycle after internal reset ends.
+first cycle after internal reset ends. A transfer whose setup phase falls in
+reset, which APB leaves undefined, is taken as if its setup phase were the
+first cycle after internal reset ends, so a write held through reset completes
+one cycle later, with one wait state, and lands.
 
 Ports
 -----
