@@ -161,8 +161,9 @@ Frame and word counting
 
 The word number of a valid word is 0 when it is flagged ``soft_frame_start``,
 and otherwise one more than the word number of the previous valid word (16
-bits, wrapping). The frame number (4 bits) advances by one, modulo 16, at every
-``soft_frame_start``.
+bits, wrapping). Reset sets the word number to 0, so the first valid word after
+reset that is not a frame start is word 1. The frame number (4 bits) advances
+by one, modulo 16, at every ``soft_frame_start``.
 
 Firmware aligns the frame number with the MAC by writing ``FRAME_NEXT``. The
 write arms a load, and the next word flagged ``soft_frame_start`` takes that
@@ -208,7 +209,8 @@ Grants
 Grants must be sent in time order. The grant port accepts a grant into the
 burst table, which also serves as the grant queue. The table has 128 entries.
 ``grant_tready`` is low while no entry is free or while the previous grant is
-still being checked. Acceptance takes up to 32 cycles per grant.
+still being checked. After each acceptance, ``grant_tready`` stays low for at
+most 32 cycles while the grant is checked.
 
 An entry is allocated at acceptance and becomes free again only when both of
 these hold:
@@ -242,15 +244,21 @@ predecessor, and increments ``CNT_REJECT``. An accepted grant takes the next
 burst number (16 bits, wrapping, starting at 0 after reset) and a snapshot of
 its profile, its code slot's ``N`` and ``K``, and its codeword count. Nothing
 later reads the profile registers for this burst. The burst holds a use of its
-code slot until its last record has left.
+code slot from acceptance until the use is returned, at the earliest in the
+fifth cycle after its last record beat has left, and later while uses of other
+bursts are being returned, one per cycle. Until then ``CT_STATUS`` counts the
+use and an open of the slot is refused, so an open decided up to four cycles
+after the last record beat has left is always refused.
 
 The grant at the head of the queue is opened when the valid word at its start
 position arrives. If that word arrived before the grant reached the head, the
-grant is late and its burst is aborted with cause late. A grant that reaches
-the head while its start is in the past is late at once. Because the grant
-port and the sequencer are pipelined, a grant is certain to be opened only if
-it is accepted at least 64 cycles before its start word is presented at
-``soft_llr``. One accepted later may be opened or late.
+grant is late and its burst is aborted with cause late. A grant at the head
+whose start is no longer in the future, for example after a resync, is late at
+once. A grant whose start has passed at its acceptance is found late when it
+reaches the head, two cycles after its check ends when nothing is queued ahead
+of it. Because the grant port and the sequencer are pipelined, a grant is
+certain to be opened only if it is accepted at least 64 cycles before its start
+word is presented at ``soft_llr``. One accepted later may be opened or late.
 
 Search window and delimiter
 ---------------------------
@@ -259,9 +267,9 @@ The search window of a burst covers ``window`` valid words from the start word
 on. It closes early, before the start word of the next grant, when that grant's
 window opens first. Only one window is open at a time.
 
-A delimiter of length ``L`` is the bit string ``D[0..L-1]`` taken from bits
-``L-1:0`` of the profile's 64-bit ``DELIM`` value, where ``D[0]`` is sent first.
-A delimiter ends at stream bit ``e`` when the Hamming distance between the hard
+A delimiter of length ``L`` is the bit string ``D[0..L-1]`` of the profile's
+64-bit ``DELIM`` value. ``D[i]`` is bit ``i`` of ``DELIM``, and ``D[0]`` is sent
+first. A delimiter ends at stream bit ``e`` when the Hamming distance between the hard
 decisions of bits ``e-L+1 .. e`` and ``D[0..L-1]`` is at most the profile's
 ``max_err``. Candidate end bits are every bit of every word in the window. The
 bits before ``e`` may lie in the word before the window, and bits before the
@@ -374,9 +382,11 @@ iteration, because it converges, is stopped by the high-water mark or by a
 lowered ``SC_CAP``, or is aborted, gives the 16 back. ``SC_POOL_LEVEL`` is
 never below zero and never above ``SC_POOL_MAX``. While no gain meets the
 maximum, the level of an idle block is the credits and returned floors less 16
-for every iteration past the floor that was run. With ``SC_FLOOR`` at 1 no
-boundary comes early enough, so every grant is made at the boundary just
-before its iteration.
+for every iteration past the floor that was run. A codeword earns its credit
+(``SC_POOL_CREDIT``) when it is admitted to a decoder slot, whether or not its
+burst is aborted later, so after an abort the level holds credits that the
+records do not show. With ``SC_FLOOR`` at 1 no boundary comes early enough, so
+every grant is made at the boundary just before its iteration.
 
 With ``SC_QUANTUM`` at 1, when the codewords of two ONUs reach the floor within
 one iteration of each other, the grants made to the two ONUs differ by at most
@@ -388,15 +398,17 @@ iterations past the floor.
 Decoder capacity
 ~~~~~~~~~~~~~~~~
 
-Decoding costs the same for every codeword, whatever the number of bits it
-carries. One iteration of a code with ``M_b`` block rows takes ``4 * M_b``
-cycles of its decoder slot, because the four slots take turns cycle by cycle,
+One iteration of a code with ``M_b`` block rows takes ``4 * M_b`` cycles of
+its decoder slot, because the four slots take turns cycle by cycle,
 and a slot loses a turnaround of ``T`` cycles between codewords for the drain
 and the next load. ``T`` is 20 cycles for a codeword whose last iteration the
 scheduler announced (one that runs to the floor, to the cap or to a refused
-grant) and 24 for one that stops at a boundary (converged or forced). With all
-four slots busy, the decoder finishes one codeword of ``i`` iterations every
-``(i * 4 * M_b + T) / 4`` cycles.
+grant) and 24 for one that stops at a boundary (converged or forced). These
+figures are those of a full codeword at ``Z = ZMAX``. Load and unload are
+shorter for fewer information bits or a smaller ``Z``, so such a codeword
+turns around faster, down to about 8 and 12 cycles for a codeword with one
+information bit. With all four slots busy, the decoder finishes one codeword of
+``i`` iterations every ``(i * 4 * M_b + T) / 4`` cycles.
 
 .. list-table:: Decoder capacity on the 12-row code
    :header-rows: 1
@@ -413,8 +425,8 @@ four slots busy, the decoder finishes one codeword of ``i`` iterations every
 
 At 50 Gb/s a full codeword of the 12-row code at ``Z = 256`` arrives every 118
 cycles, so full codewords get the floor and the pool collects the difference. A
-burst's shortened last codeword costs as much as a full one, so short bursts
-raise the codeword rate without raising the bit rate. Back-to-back bursts of
+burst's shortened last codeword costs nearly as much as a full one, so short
+bursts raise the codeword rate without raising the bit rate. Back-to-back bursts of
 one full codeword and one just above ``N - K`` bring one codeword every 72 to
 88 cycles, which allows 5.5 to 6.8 iterations each.
 
@@ -546,8 +558,11 @@ The sink must keep up with the line. A full codeword of the 12-row code at
 over a few codewords. A sink that accepts fewer fills the reorder pool, which
 holds back admission, and ingest then overflows. The bursts caught by it are
 aborted with cause overflow and counted in ``CNT_OVERFLOW``, and every one of
-their codewords still gets exactly one record. A short stall is absorbed by
-the reorder pool and the eight ingest slots.
+their codewords still gets exactly one record. A stall is absorbed by reorder
+and ingest. With the sink stopped, reorder takes up to 48 codewords within its
+144 pages of ``4 * ZMAX`` bits, a codeword taking ``ceil((K - s) / (4 * ZMAX))``
+pages, and ingest holds eight more before the next codeword start overflows.
+For example, 56 one-page codewords pass a stopped sink, and 60 overflow it.
 
 Aborts
 ------
@@ -597,8 +612,8 @@ Register map
 
 All registers are 32 bits wide. Reserved bits read as 0 and ignore writes.
 Reads take at least one wait state and writes none, except writes to the code
-table window. A read of a per-ONU counter takes exactly five wait states,
-whatever the traffic. ``pslverr`` is set for an unmapped address, a write to a
+table registers (0x400 to 0x5FF), which take one or more. A read of a per-ONU
+counter takes exactly five wait states, whatever the traffic. ``pslverr`` is set for an unmapped address, a write to a
 read-only register, a write of a value out of range, and a refused code table
 command. A refused write changes nothing. Writing a counter clears it to 0,
 whatever the data.
@@ -846,8 +861,8 @@ columns, an enable bit and a shift. Firmware loads a slot with these commands:
 
 1. ``CT_CMD`` open. The slot becomes invalid and open. Open is refused while
    the slot has a use, that is while a grant naming it is being checked or
-   an accepted burst names it and has not delivered its last record. Opening
-   an open slot is allowed.
+   an accepted burst holds a use of it (see Grants). Opening an open slot is
+   allowed.
 2. ``CT_GEOM`` for the slot. Refused unless the slot is open. Any value is
    stored and the ranges are checked at commit.
 3. For each row, the 64 columns into ``CT_ROW``, then ``CT_CMD`` write row with
@@ -863,8 +878,7 @@ columns, an enable bit and a shift. Firmware loads a slot with these commands:
 Every refused command, including a refused ``CT_GEOM`` write, sets
 ``pslverr``, increments ``CNT_CT_REFUSED`` and sets the code table refusal bit
 of ``IRQ_STATUS``. A ``CT_CMD`` write with command 0 is an out-of-range write:
-it sets ``pslverr`` and is not counted. Writes to ``CT_CMD`` take one or
-more wait states.
+it sets ``pslverr`` and is not counted.
 
 A ``CT_CMD`` command is decided two cycles before its APB write completes, and
 the slot's new state holds from the next cycle. A grant accepted in the
@@ -901,7 +915,10 @@ Where two requests meet on one resource, the outcome is as follows.
    * - Record and miss of the same ONU in the same cycle
      - Both are counted
    * - Two grants with the same start position
-     - The second is rejected while the first has not opened
+     - The second is rejected while the first is still waiting (neither opened
+       nor found late). After a first grant that was late at its acceptance, a
+       second one accepted in the cycle in which ``grant_tready`` rises again
+       is rejected, and one accepted later is taken and found late
 
 Error cases
 -----------
@@ -912,7 +929,9 @@ Error cases
    * - Case
      - Result
    * - Grant fails a check
-     - No record, ``CNT_REJECT``, interrupt bit 0
+     - No record. ``CNT_REJECT`` counts it and interrupt bit 0 is set in the
+       cycle after its check ends, the first in which ``grant_tready`` can rise
+       again
    * - Grant late
      - Aborted records for all its codewords, cause late
    * - No delimiter in the window
