@@ -835,6 +835,25 @@ reach it in cycles 99, 100, 101 and 102, then a read whose first access cycle
 is 102 returns 2. Global, histogram and per-ONU counters follow the same
 rules.
 
+Status registers lag their events by a few cycles. A read of ``STATUS``,
+``FRAME_NOW`` or ``SC_POOL_LEVEL`` returns the state of its first access cycle,
+and a read of ``CT_STATUS`` that of its second access cycle.
+
+- ``FRAME_NOW`` and ``STATUS`` bits 1:0 show the valid words presented up to
+  two cycles before the first access cycle.
+- A burst table entry counts in ``STATUS`` bits 23:16 from the end of its
+  grant's check, the cycle in which ``grant_tready`` rises again, until the
+  third cycle after its last record beat has left. When the line is done with
+  the burst after that beat, the entry counts two cycles longer than the line.
+- A codeword counts in the ingest level (``STATUS`` bits 11:8) from the tenth
+  cycle after the valid word that holds its first bit, or after the next valid
+  word when that bit lies in a higher lane than the last bit of the delimiter.
+  It counts until the decoder has read it, or until its burst is aborted before
+  that.
+- ``CT_STATUS`` shows a code table command's new slot state from the cycle
+  after the command is decided, and a use from the cycle after its grant's
+  handshake until the use is returned (see Grants).
+
 The scheduler registers are not checked against each other. With ``SC_CAP``
 below ``SC_FLOOR`` the floor wins, so a codeword that does not converge stops
 after exactly ``SC_FLOOR`` iterations and nothing is taken from the pool. With
