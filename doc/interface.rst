@@ -844,7 +844,8 @@ and a read of ``CT_STATUS`` that of its second access cycle.
 - A burst table entry counts in ``STATUS`` bits 23:16 from the end of its
   grant's check, the cycle in which ``grant_tready`` rises again, until the
   third cycle after its last record beat has left. When the line is done with
-  the burst after that beat, the entry counts two cycles longer than the line.
+  the burst only after that beat, the entry counts until the second cycle after
+  that.
 - A codeword counts in the ingest level (``STATUS`` bits 11:8) from the tenth
   cycle after the valid word that holds its first bit, or after the next valid
   word when that bit lies in a higher lane than the last bit of the delimiter.
