@@ -891,16 +891,29 @@ level is at or above ``SC_HIGH_MARK``, the scheduler marks one more slot, the
 unmarked running or loading slot with the most iterations (the lowest slot
 number on a tie). A marked slot stops at its next boundary, whatever its count,
 and its mark is cleared when it stops. The net level is the ingest level less
-one for each decoder slot that is loading, stopping, free and about to take the
-ingest head, or marked. A loading slot that is also marked counts twice. Each
-of these frees an ingest slot within one iteration, the drain and a load, so a
-codeword that lifts the level to the mark marks exactly one slot, and a level
-that keeps rising marks one slot per codeword. Without the correction, a second
-and third clean codeword would be stopped during the 20 cycles in which the
-first stop has not yet lowered the level. A slot whose last iteration has been
-announced counts as stopping from the announcement on and is never marked,
-because it reports no further boundary and its slot is offered at the end of
-that iteration.
+one for each load in flight and one for each decoder slot that is stopping,
+free and about to take the ingest head, or marked. A load is in flight from its
+load command until the decoder releases the ingest slot that the command named
+(``dc_ig_release``), so a marked or aborted slot whose load is still in flight
+counts twice. Each of these frees an ingest slot, so a codeword that lifts the
+level to the mark marks exactly one slot, and a level that keeps rising marks
+one slot per codeword. Without the correction, a second and third clean
+codeword would be stopped in the cycles in which the first stop has not yet
+lowered the level. A slot whose last iteration has been announced counts as
+stopping from the announcement on and is never marked, because it reports no
+further boundary and its slot is offered at the end of that iteration.
+
+A load has to count until its release and not for a fixed time, because the
+decoder reads one ingest word per cycle only while the load is not behind the
+unload of the slot's previous codeword, and loads wait for each other. For
+example, a load of 16 RAM words that follows the unload of 52 information
+columns can release its ingest slot more than 20 cycles after its command. A
+count that ended earlier would let the net level read the mark again and stop
+a second codeword. Ingest lowers its level at the clock edge after the
+release, which is the edge at which the load stops counting, so the net level
+never counts the slot twice or misses it. Every load ends in a release. A load
+whose burst is aborted stops reading and releases once its reads in flight
+have landed, and a codeword of one RAM word releases after that word.
 
 The mark stays with its slot until the boundary. Choosing the victim afresh in
 every cycle and stopping it only when its boundary comes does not hold the
@@ -923,7 +936,7 @@ ONU's deficit is dropped once it has no asking slot. A grant whose credit goes
 back to the pool is not given back to the deficit. A refused request announces
 its codeword's last iteration, or stops the codeword when the boundary is
 decided late. The soft and high marks use the ingest level of the previous
-cycle. A slot counts as loading for 20 cycles after its load command.
+cycle.
 
 With the last iteration announced, the decoder delivers one floor codeword per
 101 cycles at the 12-row code and ``ZMAX=256`` (four slots of 8 iterations of
@@ -939,8 +952,9 @@ registered state, the pool, the registered soft-mark flag and the round robin,
 and registered, so it leaves exactly one cycle after ``dc_sc_bnd_valid``. The
 returned credit is counted from registered slot state and added to the pool in
 the next cycle. The mark decision reads the ingest level and head, the slot
-states and the registered iteration counts, and its result is registered. Its
-path is a sum of eight bits, a compare and a four-way maximum of 6-bit counts.
+states, the loads in flight and the registered iteration counts, and its
+result is registered. Its path is a sum of twelve bits, a compare and a
+four-way maximum of 6-bit counts.
 
 Reorder and delivery
 --------------------

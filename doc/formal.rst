@@ -117,8 +117,9 @@ Proofs
      - ``nh_sc``, ``ZMAX=16``, 4 tags, 4 ONUs
      - Every property of the scheduler's checker (below): admission, the
        answer to each boundary, floor, cap, announced last iterations, the
-       pool between zero and its maximum, forced stops, and no extra
-       iteration at or above the soft mark.
+       pool between zero and its maximum, forced stops with the loads in
+       flight counted until their release, and no extra iteration at or
+       above the soft mark.
      - smtbmc bitwuzla, bounded to 24 cycles
    * - ``ct_uses``
      - ``nh_ct``, ``ZMAX=16``
@@ -131,7 +132,8 @@ Proofs
      - as above
      - Covers: a message bank write, a stop pushed while a load writes and a
        second load of a slot in the decoder, an extra iteration granted, an
-       announced last iteration, a slot marked at high water and a stop below
+       announced last iteration, a slot marked at high water, a mark on a
+       slot whose load is in flight, a release at high water and a stop below
        the floor in the scheduler, and a valid code slot in use, a refused
        access and a row write in the code table.
      - smtbmc cover, 30, 16 and 16 cycles (bitwuzla for the decoder and
@@ -277,8 +279,10 @@ The scheduler's checker does not read its decision terms (``high_water``,
 ``bnd_grant``, ``soft_ok_q``, ``drr_win`` and the like). It keeps a shadow of
 every decoder slot from the ports: the tag and ONU of its codeword, whether
 its burst was aborted or the ingest level reached the high-water mark since
-the load, whether it has asked for a grant, and whether it holds an iteration
-granted ahead. A grant is seen at the ports as a decision that continues, is
+the load, whether it has asked for a grant, whether it holds an iteration
+granted ahead, and whether its load is in flight. A load is in flight from
+its command until the decoder releases the ingest slot that the command named
+(``dc_ig_release_*``). A grant is seen at the ports as a decision that continues, is
 not announced as the last, and follows a boundary at which the next iteration
 is past the floor. The rules are then checked against the pool level
 (``sc_rg_pool_level``) and the registers, as in this table.
@@ -298,8 +302,13 @@ is past the floor. The rules are then checked against the pool level
        at high water
      - A decision after a boundary below the floor that was not clean
        continues, unless the slot's burst was aborted or the ingest level
-       reached ``rg_sc_high_mark`` at some cycle since its load. Every new
-       mark follows a cycle in which the level was at the mark.
+       reached ``rg_sc_high_mark`` at some cycle since its load.
+   * - A codeword that lifts the level to the high-water mark marks one slot
+     - Every new mark follows a cycle in which the ingest level was at or
+       above ``rg_sc_high_mark`` plus the loads in flight and the slots
+       already marked. A release names the ingest slot of a load in flight,
+       and the decoder neither offers a slot nor reports its boundary before
+       its load's release.
    * - No extra iteration at or above the soft mark
      - A grant follows a cycle in which the ingest level was under
        ``rg_sc_soft_mark``, the level that the grant decision reads.
@@ -310,9 +319,12 @@ is past the floor. The rules are then checked against the pool level
        or another ONU asking at the same time, which is the only way the
        deficit round robin refuses.
 
-The high-water excuse is wider than the design's own rule, which also counts
-the slots about to free an ingest slot, so the floor property does not check
-which slot is marked or when. The round robin is not checked beyond the rule
+The high-water excuse is wider than the design's own rule, so the floor
+property does not check which slot is marked or when. The mark rule counts
+the loads in flight and the marks, but not the stopping slots and the free
+slot about to take the head, which the design also takes off the level, so
+it catches a mark that a load in flight should have prevented but not every
+mark too many. The round robin is not checked beyond the rule
 that it refuses only when another ONU asks. The mark and grant-ahead flags of
 each slot (``slot_marked_q``, ``slot_ahead_q``) are read only to check that a
 marked slot stops and that both flags rise only as the rules allow.
@@ -384,7 +396,12 @@ Assumptions
        from its slot states and is not checked by an assertion. It reports a
        boundary only for a decoding slot that is not aborted (seen one cycle
        late, as the decoder does), never in the cycle of the slot's load,
-       and a slot's boundaries at least four cycles apart. The decoder's
+       and a slot's boundaries at least four cycles apart. A release names
+       the ingest slot of a load in flight, and a slot is neither offered nor
+       reports a boundary while its load is in flight. The scheduler's
+       checker asserts these three in every simulation with the real decoder
+       (``release_of_a_load``, ``load_after_release``,
+       ``boundary_after_release``). The decoder's
        checker asserts the first in part (``no_boundary_after_last``) and
        ``dc_ctl`` proves the spacing. Reorder hands out descriptors and pages only to the
        scheduler's allocation, so what it offered in the decision cycle is
@@ -518,6 +535,11 @@ are never switches in the product.
    * - ``sc_rules``
      - ``nh_sc.v``
      - High water is seen one below the mark
+     - ``mark_only_at_high_water``
+   * - ``sc_rules``
+     - ``nh_sc.v``
+     - A load stops counting when the release port names its ingest slot
+       without a valid release
      - ``mark_only_at_high_water``
    * - ``sc_rules``
      - ``nh_sc.v``

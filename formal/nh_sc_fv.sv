@@ -9,6 +9,8 @@ module nh_sc_fv #(
     input wire [112:0] ig_sc_head_cwd,
     input wire [3:0] ig_sc_level,
     input wire [127:0] gs_tag_aborted,
+    input wire dc_ig_release_valid,
+    input wire [2:0] dc_ig_release_slot,
     input wire [3:0] dc_sc_slot_free,
     input wire dc_sc_bnd_valid,
     input wire [1:0] dc_sc_bnd_dslot,
@@ -46,42 +48,44 @@ module nh_sc_fv #(
   nh_sc #(
       .ZMAX(ZMAX)
   ) u_sc (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ig_sc_head_valid (ig_sc_head_valid),
-      .ig_sc_head_slot  (ig_sc_head_slot[ISLOT_W-1:0]),
-      .ig_sc_head_cwd   (ig_sc_head_cwd),
-      .ig_sc_level      (ig_sc_level),
-      .sc_ig_admit      (sc_ig_admit),
-      .gs_tag_aborted   (gs_tag_aborted[BT_DEPTH-1:0]),
-      .dc_sc_slot_free  (dc_sc_slot_free),
-      .sc_dc_load_valid (sc_dc_load_valid),
-      .sc_dc_load_dslot (sc_dc_load_dslot),
-      .sc_dc_load_islot (sc_dc_load_islot),
-      .sc_dc_load_cwd   (sc_dc_load_cwd),
-      .sc_dc_load_desc  (sc_dc_load_desc),
-      .dc_sc_bnd_valid  (dc_sc_bnd_valid),
-      .dc_sc_bnd_dslot  (dc_sc_bnd_dslot),
-      .dc_sc_bnd_iters  (dc_sc_bnd_iters),
-      .dc_sc_bnd_clean  (dc_sc_bnd_clean),
-      .sc_dc_dec_valid  (sc_dc_dec_valid),
-      .sc_dc_dec_dslot  (sc_dc_dec_dslot),
-      .sc_dc_dec_stop   (sc_dc_dec_stop),
-      .sc_dc_dec_last   (sc_dc_dec_last),
-      .ro_sc_desc_avail (ro_sc_desc_avail),
-      .ro_sc_next_desc  (ro_sc_next_desc[DESC_W-1:0]),
-      .ro_sc_pages_free (ro_sc_pages_free[PCNT_W-1:0]),
-      .sc_ro_alloc_valid(sc_ro_alloc_valid),
-      .sc_ro_alloc_cwd  (sc_ro_alloc_cwd),
-      .sc_ro_alloc_pages(sc_ro_alloc_pages),
-      .rg_sc_floor      (rg_sc_floor),
-      .rg_sc_cap        (rg_sc_cap),
-      .rg_sc_pool_credit(rg_sc_pool_credit),
-      .rg_sc_pool_max   (rg_sc_pool_max),
-      .rg_sc_soft_mark  (rg_sc_soft_mark),
-      .rg_sc_high_mark  (rg_sc_high_mark),
-      .rg_sc_quantum    (rg_sc_quantum),
-      .sc_rg_pool_level (sc_rg_pool_level)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ig_sc_head_valid   (ig_sc_head_valid),
+      .ig_sc_head_slot    (ig_sc_head_slot[ISLOT_W-1:0]),
+      .ig_sc_head_cwd     (ig_sc_head_cwd),
+      .ig_sc_level        (ig_sc_level),
+      .sc_ig_admit        (sc_ig_admit),
+      .gs_tag_aborted     (gs_tag_aborted[BT_DEPTH-1:0]),
+      .dc_sc_slot_free    (dc_sc_slot_free),
+      .sc_dc_load_valid   (sc_dc_load_valid),
+      .sc_dc_load_dslot   (sc_dc_load_dslot),
+      .sc_dc_load_islot   (sc_dc_load_islot),
+      .sc_dc_load_cwd     (sc_dc_load_cwd),
+      .sc_dc_load_desc    (sc_dc_load_desc),
+      .dc_ig_release_valid(dc_ig_release_valid),
+      .dc_ig_release_slot (dc_ig_release_slot[ISLOT_W-1:0]),
+      .dc_sc_bnd_valid    (dc_sc_bnd_valid),
+      .dc_sc_bnd_dslot    (dc_sc_bnd_dslot),
+      .dc_sc_bnd_iters    (dc_sc_bnd_iters),
+      .dc_sc_bnd_clean    (dc_sc_bnd_clean),
+      .sc_dc_dec_valid    (sc_dc_dec_valid),
+      .sc_dc_dec_dslot    (sc_dc_dec_dslot),
+      .sc_dc_dec_stop     (sc_dc_dec_stop),
+      .sc_dc_dec_last     (sc_dc_dec_last),
+      .ro_sc_desc_avail   (ro_sc_desc_avail),
+      .ro_sc_next_desc    (ro_sc_next_desc[DESC_W-1:0]),
+      .ro_sc_pages_free   (ro_sc_pages_free[PCNT_W-1:0]),
+      .sc_ro_alloc_valid  (sc_ro_alloc_valid),
+      .sc_ro_alloc_cwd    (sc_ro_alloc_cwd),
+      .sc_ro_alloc_pages  (sc_ro_alloc_pages),
+      .rg_sc_floor        (rg_sc_floor),
+      .rg_sc_cap          (rg_sc_cap),
+      .rg_sc_pool_credit  (rg_sc_pool_credit),
+      .rg_sc_pool_max     (rg_sc_pool_max),
+      .rg_sc_soft_mark    (rg_sc_soft_mark),
+      .rg_sc_high_mark    (rg_sc_high_mark),
+      .rg_sc_quantum      (rg_sc_quantum),
+      .sc_rg_pool_level   (sc_rg_pool_level)
   );
 
   // reset in the first cycle only
@@ -116,8 +120,10 @@ module nh_sc_fv #(
     end
   end
 
-  // aborted slots, seen one cycle late as the decoder does
+  // aborted slots, seen one cycle late as the decoder does, and loads whose
+  // ingest slot is not yet released
   wire [DEC_SLOTS-1:0] aborted = u_sc.u_sc_sva.aborted_q;
+  wire [DEC_SLOTS-1:0] loading = u_sc.u_sc_sva.loading_q;
   wire [DEC_SLOTS-1:0] load_hot = sc_dc_load_valid ? (4'd1 << sc_dc_load_dslot) : 4'd0;
   reg [DEC_SLOTS-1:0] aborted_late_q;
   wire [DEC_SLOTS-1:0] ending = (sc_dc_dec_valid && (sc_dc_dec_stop || sc_dc_dec_last)) ?
@@ -129,14 +135,21 @@ module nh_sc_fv #(
   end
 
   // The decoder offers only a slot that does not decode or whose burst was
-  // aborted. It reports a boundary only for a slot that decodes, not after a
-  // stop, an announced last iteration or an abort, and not in the cycle of its
-  // load. A slot's rows come every fourth cycle, so its boundaries are at
-  // least four cycles apart.
+  // aborted, and never one whose load has not released its ingest slot. It
+  // reports a boundary only for a slot that decodes and has released, not
+  // after a stop, an announced last iteration or an abort, and not in the
+  // cycle of its load. A slot's rows come every fourth cycle, so its
+  // boundaries are at least four cycles apart. A release names the ingest
+  // slot of a load in flight, at any time from the cycle after its command.
   always @* begin
-    if (rst_n) assume ((dc_sc_slot_free & decoding_q & ~aborted & ~ending) == {DEC_SLOTS{1'b0}});
+    if (rst_n) begin
+      assume ((dc_sc_slot_free & decoding_q & ~aborted & ~ending) == {DEC_SLOTS{1'b0}});
+      assume ((dc_sc_slot_free & loading) == {DEC_SLOTS{1'b0}});
+      if (dc_ig_release_valid) assume (|u_sc.u_sc_sva.released);
+    end
     if (dc_sc_bnd_valid) begin
       assume (decoding_q[dc_sc_bnd_dslot] && !aborted_late_q[dc_sc_bnd_dslot]);
+      assume (!loading[dc_sc_bnd_dslot]);
       assume (!(sc_dc_load_valid && (sc_dc_load_dslot == dc_sc_bnd_dslot)));
       assume (since_bnd_q[dc_sc_bnd_dslot] == 2'd3);
     end
@@ -174,6 +187,8 @@ module nh_sc_fv #(
       cover (sc_dc_dec_valid && !sc_dc_dec_stop && !sc_dc_dec_last && (sc_rg_pool_level != 0));
       cover (sc_dc_dec_last);
       cover (|u_sc.slot_marked_q);
+      cover (|(u_sc.slot_marked_q & loading));
+      cover (dc_ig_release_valid && u_sc.high_water);
       cover (sc_dc_dec_valid && sc_dc_dec_stop && u_sc.u_sc_sva.bnd_floor_q && !u_sc.u_sc_sva.bnd_clean_q);
     end
   end

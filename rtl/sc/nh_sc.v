@@ -22,6 +22,8 @@ module nh_sc #(
     sc_dc_load_islot,
     sc_dc_load_cwd,
     sc_dc_load_desc,
+    dc_ig_release_valid,
+    dc_ig_release_slot,
     dc_sc_bnd_valid,
     dc_sc_bnd_dslot,
     dc_sc_bnd_iters,
@@ -50,19 +52,12 @@ module nh_sc #(
 
   localparam PBIT_W = $clog2(PAGE_BITS);
   localparam POOL_W = 16;
-  localparam LEAVE_W = $clog2(2 * DEC_SLOTS + 1);
+  localparam LEAVE_W = $clog2(3 * DEC_SLOTS + 1);
   localparam ONE_ITER = 16;
 
-  // Cycles from the load command until ingest has released the slot: one RAM
-  // word per cycle, the ingest read latency and the command and release
-  // registers.
-  localparam LOAD_CYCLES = ING_DEPTH + IG_RD_LAT + 2;
-  localparam TIMER_W = $clog2(LOAD_CYCLES + 1);
-
   localparam SLOT_FREE = 2'd0;
-  localparam SLOT_LOAD = 2'd1;
-  localparam SLOT_RUN = 2'd2;
-  localparam SLOT_STOP = 2'd3;
+  localparam SLOT_RUN = 2'd1;
+  localparam SLOT_STOP = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -78,6 +73,8 @@ module nh_sc #(
   output wire [ISLOT_W-1:0] sc_dc_load_islot;
   output wire [CWD_W-1:0] sc_dc_load_cwd;
   output wire [DESC_W-1:0] sc_dc_load_desc;
+  input wire dc_ig_release_valid;
+  input wire [ISLOT_W-1:0] dc_ig_release_slot;
   input wire dc_sc_bnd_valid;
   input wire [DSLOT_W-1:0] dc_sc_bnd_dslot;
   input wire [ITER_W-1:0] dc_sc_bnd_iters;
@@ -104,7 +101,8 @@ module nh_sc #(
   // decoder slots as seen from here
   reg [1:0] slot_state_q[0:DEC_SLOTS-1];
   reg [DEC_SLOTS-1:0] slot_busy_seen_q;
-  reg [TIMER_W-1:0] slot_timer_q[0:DEC_SLOTS-1];
+  reg [DEC_SLOTS-1:0] slot_loading_q;
+  reg [ISLOT_W-1:0] slot_islot_q[0:DEC_SLOTS-1];
   reg [ITER_W-1:0] slot_iters_q[0:DEC_SLOTS-1];
   reg [ONU_W-1:0] slot_onu_q[0:DEC_SLOTS-1];
   reg [TAG_W-1:0] slot_tag_q[0:DEC_SLOTS-1];
@@ -176,11 +174,26 @@ module nh_sc #(
   assign sc_ro_alloc_cwd = ig_sc_head_cwd;
   assign sc_ro_alloc_pages = admit_pages_q;
 
+  // loads in flight
+  // A slot is loading from its load command until the decoder releases the
+  // ingest slot that the command named. Ingest lowers its level at the same
+  // edge, so the level and the count change together. A level registered on
+  // the way here would need the count held for the same cycles.
+  reg [DEC_SLOTS-1:0] slot_released;
+  integer e;
+
+  always @(*) begin
+    for (e = 0; e < DEC_SLOTS; e = e + 1) begin
+      slot_released[e] = dc_ig_release_valid && slot_loading_q[e] &&
+                         (dc_ig_release_slot == slot_islot_q[e]);
+    end
+  end
+
   // high water
-  // Every decoder slot that is loading, stopping, about to take the head or
-  // marked for a forced stop frees an ingest slot soon, so each is taken off
-  // the level before it is compared. A loading slot that is also marked frees
-  // two.
+  // Every load in flight, every decoder slot that is stopping or about to take
+  // the head, and every mark for a forced stop frees an ingest slot soon, so
+  // each is taken off the level before it is compared. A slot counts once for
+  // its load and once more if it is also marked or stopping.
   reg [DEC_SLOTS-1:0] slot_leaving;
   reg [DEC_SLOTS-1:0] slot_running;
   reg [DEC_SLOTS-1:0] slot_marked_q;
@@ -190,11 +203,12 @@ module nh_sc #(
   always @(*) begin
     leaving_count = {LEAVE_W{1'b0}};
     for (c = 0; c < DEC_SLOTS; c = c + 1) begin
-      slot_leaving[c] = (slot_state_q[c] == SLOT_LOAD) || (slot_state_q[c] == SLOT_STOP) ||
+      slot_leaving[c] = (slot_state_q[c] == SLOT_STOP) ||
                         (admit_q && (admit_dslot_q == c[DSLOT_W-1:0])) ||
                         (!admit_q && ig_sc_head_valid && free_found && (free_slot == c[DSLOT_W-1:0]));
-      slot_running[c] = (slot_state_q[c] == SLOT_LOAD) || (slot_state_q[c] == SLOT_RUN);
-      leaving_count = leaving_count + {{(LEAVE_W - 1) {1'b0}}, slot_leaving[c]} +
+      slot_running[c] = (slot_state_q[c] == SLOT_RUN);
+      leaving_count = leaving_count + {{(LEAVE_W - 1) {1'b0}}, slot_loading_q[c]} +
+                      {{(LEAVE_W - 1) {1'b0}}, slot_leaving[c]} +
                       {{(LEAVE_W - 1) {1'b0}}, slot_marked_q[c]};
     end
   end
@@ -363,12 +377,13 @@ module nh_sc #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_seen_q <= {DEC_SLOTS{1'b0}};
+      slot_loading_q <= {DEC_SLOTS{1'b0}};
       slot_marked_q <= {DEC_SLOTS{1'b0}};
       slot_asked_q <= {DEC_SLOTS{1'b0}};
       slot_ahead_q <= {DEC_SLOTS{1'b0}};
       for (k = 0; k < DEC_SLOTS; k = k + 1) begin
         slot_state_q[k] <= SLOT_FREE;
-        slot_timer_q[k] <= {TIMER_W{1'b0}};
+        slot_islot_q[k] <= {ISLOT_W{1'b0}};
         slot_iters_q[k] <= {ITER_W{1'b0}};
         slot_onu_q[k]   <= {ONU_W{1'b0}};
         slot_tag_q[k]   <= {TAG_W{1'b0}};
@@ -377,14 +392,7 @@ module nh_sc #(
       for (k = 0; k < DEC_SLOTS; k = k + 1) begin
         if (slot_state_q[k] != SLOT_FREE && !dc_sc_slot_free[k]) slot_busy_seen_q[k] <= 1'b1;
         if (mark_hot[k]) slot_marked_q[k] <= 1'b1;
-
-        case (slot_state_q[k])
-          SLOT_LOAD: begin
-            slot_timer_q[k] <= slot_timer_q[k] + 1'b1;
-            if (slot_timer_q[k] == LOAD_CYCLES - 1) slot_state_q[k] <= SLOT_RUN;
-          end
-          default: ;
-        endcase
+        if (slot_released[k]) slot_loading_q[k] <= 1'b0;
 
         // an aborted codeword is ended by the decoder without a boundary
         if (slot_running[k] && gs_tag_aborted[slot_tag_q[k]]) begin
@@ -401,7 +409,7 @@ module nh_sc #(
           if (bnd_stop || bnd_last) begin
             slot_state_q[k]  <= SLOT_STOP;
             slot_marked_q[k] <= 1'b0;
-          end else if (slot_state_q[k] == SLOT_LOAD) slot_state_q[k] <= SLOT_RUN;
+          end
         end
 
         if (slot_refund[k]) slot_ahead_q[k] <= 1'b0;
@@ -412,10 +420,11 @@ module nh_sc #(
         end
 
         if (load_hot[k]) begin
-          slot_state_q[k] <= SLOT_LOAD;
+          slot_state_q[k] <= SLOT_RUN;
           slot_busy_seen_q[k] <= 1'b0;
+          slot_loading_q[k] <= 1'b1;
+          slot_islot_q[k] <= admit_islot_q;
           slot_marked_q[k] <= 1'b0;
-          slot_timer_q[k] <= {TIMER_W{1'b0}};
           slot_iters_q[k] <= {ITER_W{1'b0}};
           slot_asked_q[k] <= 1'b0;
           slot_ahead_q[k] <= 1'b0;

@@ -1,7 +1,7 @@
 // Checker of the iteration scheduler, bound into nh_sc
 // Properties take the scheduler's ports, its pool level, its slot marks and
-// grant-ahead flags, and a shadow of each decoder slot kept here from the
-// ports. The scheduler's own decision terms are not used.
+// grant-ahead flags, and a shadow of each decoder slot and its load kept here
+// from the ports. The scheduler's own decision terms are not used.
 module nh_sc_sva #(
     parameter ZMAX = 64
 ) (
@@ -13,7 +13,10 @@ module nh_sc_sva #(
     sc_dc_load_valid,
     sc_ro_alloc_valid,
     sc_dc_load_dslot,
+    sc_dc_load_islot,
     sc_dc_load_cwd,
+    dc_ig_release_valid,
+    dc_ig_release_slot,
     dc_sc_slot_free,
     ro_sc_desc_avail,
     ro_sc_pages_free,
@@ -40,6 +43,7 @@ module nh_sc_sva #(
 
   localparam POOL_W = 16;
   localparam [POOL_W-1:0] ONE_ITER = 16;
+  localparam HELD_W = $clog2(2 * DEC_SLOTS + 1);
 
   input wire clk;
   input wire rst_n;
@@ -49,10 +53,13 @@ module nh_sc_sva #(
   input wire sc_dc_load_valid;
   input wire sc_ro_alloc_valid;
   input wire [DSLOT_W-1:0] sc_dc_load_dslot;
+  input wire [ISLOT_W-1:0] sc_dc_load_islot;
   // only the tag and ONU fields are kept
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CWD_W-1:0] sc_dc_load_cwd;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire dc_ig_release_valid;
+  input wire [ISLOT_W-1:0] dc_ig_release_slot;
   input wire [DEC_SLOTS-1:0] dc_sc_slot_free;
   input wire ro_sc_desc_avail;
   input wire [PCNT_W-1:0] ro_sc_pages_free;
@@ -99,6 +106,25 @@ module nh_sc_sva #(
 
   wire level_high = ig_sc_level >= rg_sc_high_mark;
 
+  // loads from the command until the release of the ingest slot it named
+  reg [DEC_SLOTS-1:0] loading_q;
+  reg [ISLOT_W-1:0] load_islot_q[0:DEC_SLOTS-1];
+  reg [DEC_SLOTS-1:0] released;
+  reg [HELD_W-1:0] held_count;
+
+  always @(*) begin
+    held_count = {HELD_W{1'b0}};
+    for (int m = 0; m < DEC_SLOTS; m = m + 1) begin
+      released[m] = dc_ig_release_valid && loading_q[m] && (load_islot_q[m] == dc_ig_release_slot);
+      held_count = held_count + {{(HELD_W - 1) {1'b0}}, loading_q[m]} +
+                   {{(HELD_W - 1) {1'b0}}, slot_marked_q[m]};
+    end
+  end
+
+  // level less the loads in flight and the marks already set
+  wire [LEVEL_W:0] net_mark = {1'b0, rg_sc_high_mark} + {{(LEVEL_W + 1 - HELD_W) {1'b0}}, held_count};
+  wire level_net_high = {1'b0, ig_sc_level} >= net_mark;
+
   // the boundary of this cycle, kept for the decision in the next
   wire [DSLOT_W-1:0] slot = dc_sc_bnd_dslot;
   wire [ITER_W:0] next_iter = {1'b0, dc_sc_bnd_iters} + 1'b1;
@@ -133,7 +159,7 @@ module nh_sc_sva #(
   reg [POOL_W-1:0] pool_max_q;
   reg [DEC_SLOTS-1:0] marked_q;
   reg [DEC_SLOTS-1:0] ahead_flag_q;
-  reg level_high_q;
+  reg level_net_high_q;
   reg admit_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -145,7 +171,7 @@ module nh_sc_sva #(
       pool_max_q <= {POOL_W{1'b0}};
       marked_q <= {DEC_SLOTS{1'b0}};
       ahead_flag_q <= {DEC_SLOTS{1'b0}};
-      level_high_q <= 1'b0;
+      level_net_high_q <= 1'b0;
     end else begin
       admit_q <= sc_ig_admit;
       under_soft_q <= ig_sc_level < rg_sc_soft_mark;
@@ -154,7 +180,7 @@ module nh_sc_sva #(
       pool_max_q <= rg_sc_pool_max;
       marked_q <= slot_marked_q;
       ahead_flag_q <= slot_ahead_q;
-      level_high_q <= level_high;
+      level_net_high_q <= level_net_high;
     end
   end
 
@@ -194,8 +220,12 @@ module nh_sc_sva #(
       aborted_q <= {DEC_SLOTS{1'b0}};
       high_seen_q <= {DEC_SLOTS{1'b0}};
       last_due_q <= {DEC_SLOTS{1'b0}};
+      loading_q <= {DEC_SLOTS{1'b0}};
     end else begin
       for (int m = 0; m < DEC_SLOTS; m = m + 1) begin
+        if (released[m]) loading_q[m] <= 1'b0;
+        if (sc_dc_load_valid && (sc_dc_load_dslot == m[DSLOT_W-1:0])) loading_q[m] <= 1'b1;
+
         if (sc_dc_load_valid && (sc_dc_load_dslot == m[DSLOT_W-1:0])) begin
           live_q[m] <= 1'b1;
           asked_q[m] <= 1'b0;
@@ -206,7 +236,8 @@ module nh_sc_sva #(
         end else begin
           if (gs_tag_aborted[tag_q[m]]) aborted_q[m] <= 1'b1;
           if (level_high) high_seen_q[m] <= 1'b1;
-          if (dc_sc_bnd_valid && (slot == m[DSLOT_W-1:0])) asked_q[m] <= next_iter >= {1'b0, rg_sc_floor};
+          if (dc_sc_bnd_valid && (slot == m[DSLOT_W-1:0]))
+            asked_q[m] <= next_iter >= {1'b0, rg_sc_floor};
           if (sc_dc_dec_valid && (sc_dc_dec_dslot == m[DSLOT_W-1:0])) begin
             if (sc_dc_dec_stop || sc_dc_dec_last) live_q[m] <= 1'b0;
             if (!sc_dc_dec_stop) ahead_q[m] <= grant && !late;
@@ -222,6 +253,7 @@ module nh_sc_sva #(
       if (sc_dc_load_valid && (sc_dc_load_dslot == m[DSLOT_W-1:0])) begin
         tag_q[m] <= sc_dc_load_cwd[CWD_TAG_LSB+:TAG_W];
         onu_q[m] <= sc_dc_load_cwd[CWD_ONU_LSB+:ONU_W];
+        load_islot_q[m] <= sc_dc_load_islot;
       end
     end
   end
@@ -238,6 +270,19 @@ module nh_sc_sva #(
   assert property (@(posedge clk) disable iff (!on)
       !sc_ig_admit || (slot_free_q[sc_dc_load_dslot] && ro_sc_desc_avail &&
       ({{(PCNT_W - CWPAGE_W - 1) {1'b0}}, sc_ro_alloc_pages} <= ro_sc_pages_free)));
+
+  // The decoder releases only an ingest slot that a load in flight named, and
+  // offers the slot or reports its first boundary only after that release.
+  release_of_a_load :
+  assert property (@(posedge clk) disable iff (!on) !dc_ig_release_valid || (|released));
+
+  load_after_release :
+  assert property (@(posedge clk) disable iff (!on)
+      !(sc_dc_load_valid && loading_q[sc_dc_load_dslot]));
+
+  boundary_after_release :
+  assert property (@(posedge clk) disable iff (!on)
+      !(dc_sc_bnd_valid && loading_q[dc_sc_bnd_dslot]));
 
   // every boundary is answered in the next cycle, and only then
   decision_follows_boundary :
@@ -317,9 +362,11 @@ module nh_sc_sva #(
   one_mark_per_cycle :
   assert property (@(posedge clk) disable iff (!on) (mark_rise & (mark_rise - 1'b1)) == {DEC_SLOTS{1'b0}});
 
+  // A load counts until its release, however long it takes, and a mark until
+  // its slot stops.
   mark_only_at_high_water :
   assert property (@(posedge clk) disable iff (!on)
-      (mark_rise == {DEC_SLOTS{1'b0}}) || level_high_q);
+      (mark_rise == {DEC_SLOTS{1'b0}}) || level_net_high_q);
 
   // no extra iteration at or above the soft mark, nor past the cap
   extra_needs_pool_and_soft_mark :
@@ -340,33 +387,36 @@ endmodule
 bind nh_sc nh_sc_sva #(
     .ZMAX(ZMAX)
 ) u_sc_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .ig_sc_level      (ig_sc_level),
-    .sc_ig_admit      (sc_ig_admit),
-    .gs_tag_aborted   (gs_tag_aborted),
-    .sc_dc_load_valid (sc_dc_load_valid),
-    .sc_ro_alloc_valid(sc_ro_alloc_valid),
-    .sc_dc_load_dslot (sc_dc_load_dslot),
-    .sc_dc_load_cwd   (sc_dc_load_cwd),
-    .dc_sc_slot_free  (dc_sc_slot_free),
-    .ro_sc_desc_avail (ro_sc_desc_avail),
-    .ro_sc_pages_free (ro_sc_pages_free),
-    .sc_ro_alloc_pages(sc_ro_alloc_pages),
-    .dc_sc_bnd_valid  (dc_sc_bnd_valid),
-    .dc_sc_bnd_dslot  (dc_sc_bnd_dslot),
-    .dc_sc_bnd_iters  (dc_sc_bnd_iters),
-    .dc_sc_bnd_clean  (dc_sc_bnd_clean),
-    .sc_dc_dec_valid  (sc_dc_dec_valid),
-    .sc_dc_dec_dslot  (sc_dc_dec_dslot),
-    .sc_dc_dec_stop   (sc_dc_dec_stop),
-    .sc_dc_dec_last   (sc_dc_dec_last),
-    .rg_sc_floor      (rg_sc_floor),
-    .rg_sc_cap        (rg_sc_cap),
-    .rg_sc_pool_max   (rg_sc_pool_max),
-    .rg_sc_soft_mark  (rg_sc_soft_mark),
-    .rg_sc_high_mark  (rg_sc_high_mark),
-    .sc_rg_pool_level (sc_rg_pool_level),
-    .slot_ahead_q     (slot_ahead_q),
-    .slot_marked_q    (slot_marked_q)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ig_sc_level        (ig_sc_level),
+    .sc_ig_admit        (sc_ig_admit),
+    .gs_tag_aborted     (gs_tag_aborted),
+    .sc_dc_load_valid   (sc_dc_load_valid),
+    .sc_ro_alloc_valid  (sc_ro_alloc_valid),
+    .sc_dc_load_dslot   (sc_dc_load_dslot),
+    .sc_dc_load_islot   (sc_dc_load_islot),
+    .sc_dc_load_cwd     (sc_dc_load_cwd),
+    .dc_ig_release_valid(dc_ig_release_valid),
+    .dc_ig_release_slot (dc_ig_release_slot),
+    .dc_sc_slot_free    (dc_sc_slot_free),
+    .ro_sc_desc_avail   (ro_sc_desc_avail),
+    .ro_sc_pages_free   (ro_sc_pages_free),
+    .sc_ro_alloc_pages  (sc_ro_alloc_pages),
+    .dc_sc_bnd_valid    (dc_sc_bnd_valid),
+    .dc_sc_bnd_dslot    (dc_sc_bnd_dslot),
+    .dc_sc_bnd_iters    (dc_sc_bnd_iters),
+    .dc_sc_bnd_clean    (dc_sc_bnd_clean),
+    .sc_dc_dec_valid    (sc_dc_dec_valid),
+    .sc_dc_dec_dslot    (sc_dc_dec_dslot),
+    .sc_dc_dec_stop     (sc_dc_dec_stop),
+    .sc_dc_dec_last     (sc_dc_dec_last),
+    .rg_sc_floor        (rg_sc_floor),
+    .rg_sc_cap          (rg_sc_cap),
+    .rg_sc_pool_max     (rg_sc_pool_max),
+    .rg_sc_soft_mark    (rg_sc_soft_mark),
+    .rg_sc_high_mark    (rg_sc_high_mark),
+    .sc_rg_pool_level   (sc_rg_pool_level),
+    .slot_ahead_q       (slot_ahead_q),
+    .slot_marked_q      (slot_marked_q)
 );
