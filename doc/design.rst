@@ -75,8 +75,21 @@ Every module includes ``nh_defs.vh`` after its ``ZMAX`` parameter and takes its
 widths and field positions from there. Signals between units are named
 ``<source>_<destination>_<name>``, or ``<source>_<name>`` when several units
 listen. Pipeline stages carry the suffix ``_s1``, ``_s2`` and so on, and other
-registers ``_q``. Every unit sees the synchronized reset, and all control
-state is reset. Data registers and RAM contents are not.
+registers ``_q``. All control state is reset. Data registers and RAM
+contents are not.
+
+``rst_n`` goes through one two-flop synchronizer (``nh_rst_sync``) in
+``nh_top`` and then through nine release registers (``nh_rst_release``, one
+flop each), one for each unit and one for the input registers of ``nh_top``.
+Every unit's ``rst_n`` port comes from its own register. A release register
+is cleared by ``rst_n`` at once and takes the synchronizer's output as data,
+so reset still asserts everywhere without a clock, and its end reaches each
+register as an ordinary timed path inside ``nh_top``. The removal of
+``rst_n`` at a release register needs no timing, because the synchronizer
+holds the register's data low for two more edges. Each unit's layout run
+checks the path from its register against the budget of its ``rst_n`` port.
+The release register adds one cycle to the synchronizer's two (see Clock and
+reset in the interface specification).
 
 Memories go through ``nh_ram_sp`` (one port), ``nh_ram_sp_tiled`` (one port
 per 256-bit column) and ``nh_ram_1r1w`` (one read and one write port). All

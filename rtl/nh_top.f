@@ -1,5 +1,6 @@
 +incdir+include
 common/nh_rst_sync.v
+common/nh_rst_release.v
 common/nh_fifo.v
 common/nh_ram_sp.v
 common/nh_ram_1r1w.v

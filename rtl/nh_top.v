@@ -37,14 +37,27 @@ module nh_top #(
     output wire         irq
 );
 
-`include "nh_defs.vh"
+  `include "nh_defs.vh"
 
   // Every write writes the whole register and protection is not checked, so
   // pstrb and pprot are left unused.
   wire apb_unused = ^{pstrb, pprot};
 
   // reset
+  // The synchronizer drives only the release registers, one per unit and one
+  // for the flops here, so its path ends inside nh_top and is timed with it.
+  // Each unit's layout run times the path from its own register against the
+  // unit's rst_n port budget.
   wire rst_n_sync;
+  wire rst_n_gs;
+  wire rst_n_co;
+  wire rst_n_ig;
+  wire rst_n_dc;
+  wire rst_n_ct;
+  wire rst_n_sc;
+  wire rst_n_ro;
+  wire rst_n_rg;
+  wire rst_n_top;
 
   nh_rst_sync u_rst_sync (
       .clk       (clk),
@@ -52,13 +65,76 @@ module nh_top #(
       .rst_n_sync(rst_n_sync)
   );
 
+  nh_rst_release u_rst_release_gs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rst_n_sync   (rst_n_sync),
+      .rst_n_release(rst_n_gs)
+  );
+
+  nh_rst_release u_rst_release_co (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rst_n_sync   (rst_n_sync),
+      .rst_n_release(rst_n_co)
+  );
+
+  nh_rst_release u_rst_release_ig (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rst_n_sync   (rst_n_sync),
+      .rst_n_release(rst_n_ig)
+  );
+
+  nh_rst_release u_rst_release_dc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rst_n_sync   (rst_n_sync),
+      .rst_n_release(rst_n_dc)
+  );
+
+  nh_rst_release u_rst_release_ct (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rst_n_sync   (rst_n_sync),
+      .rst_n_release(rst_n_ct)
+  );
+
+  nh_rst_release u_rst_release_sc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rst_n_sync   (rst_n_sync),
+      .rst_n_release(rst_n_sc)
+  );
+
+  nh_rst_release u_rst_release_ro (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rst_n_sync   (rst_n_sync),
+      .rst_n_release(rst_n_ro)
+  );
+
+  nh_rst_release u_rst_release_rg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rst_n_sync   (rst_n_sync),
+      .rst_n_release(rst_n_rg)
+  );
+
+  nh_rst_release u_rst_release_top (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rst_n_sync   (rst_n_sync),
+      .rst_n_release(rst_n_top)
+  );
+
   // soft input register
   reg in_valid_s1;
   reg in_frame_start_s1;
   reg [WORD_W-1:0] in_llr_s1;
 
-  always @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
+  always @(posedge clk or negedge rst_n_top) begin
+    if (!rst_n_top) begin
       in_valid_s1 <= 1'b0;
       in_frame_start_s1 <= 1'b0;
     end else begin
@@ -211,7 +287,7 @@ module nh_top #(
       .ZMAX(ZMAX)
   ) u_gs (
       .clk                 (clk),
-      .rst_n               (rst_n_sync),
+      .rst_n               (rst_n_gs),
       .grant_tvalid        (grant_tvalid),
       .grant_tready        (grant_tready),
       .grant_tdata         (grant_tdata),
@@ -270,7 +346,7 @@ module nh_top #(
       .ZMAX(ZMAX)
   ) u_co (
       .clk            (clk),
-      .rst_n          (rst_n_sync),
+      .rst_n          (rst_n_co),
       .in_valid_s1    (in_valid_s1),
       .in_llr_s1      (in_llr_s1),
       .gs_co_valid    (gs_co_valid),
@@ -298,7 +374,7 @@ module nh_top #(
       .ZMAX(ZMAX)
   ) u_ig (
       .clk                 (clk),
-      .rst_n               (rst_n_sync),
+      .rst_n               (rst_n_ig),
       .co_ig_valid         (co_ig_valid),
       .co_ig_llr           (co_ig_llr),
       .co_ig_tag           (co_ig_tag),
@@ -328,7 +404,7 @@ module nh_top #(
       .ZMAX(ZMAX)
   ) u_sc (
       .clk                (clk),
-      .rst_n              (rst_n_sync),
+      .rst_n              (rst_n_sc),
       .ig_sc_head_valid   (ig_sc_head_valid),
       .ig_sc_head_slot    (ig_sc_head_slot),
       .ig_sc_head_cwd     (ig_sc_head_cwd),
@@ -371,7 +447,7 @@ module nh_top #(
       .ZMAX(ZMAX)
   ) u_dc (
       .clk                 (clk),
-      .rst_n               (rst_n_sync),
+      .rst_n               (rst_n_dc),
       .sc_dc_load_valid    (sc_dc_load_valid),
       .sc_dc_load_dslot    (sc_dc_load_dslot),
       .sc_dc_load_islot    (sc_dc_load_islot),
@@ -418,7 +494,7 @@ module nh_top #(
       .ZMAX(ZMAX)
   ) u_ct (
       .clk                (clk),
-      .rst_n              (rst_n_sync),
+      .rst_n              (rst_n_ct),
       .rg_ct_req          (rg_ct_req),
       .rg_ct_write        (rg_ct_write),
       .rg_ct_addr         (rg_ct_addr),
@@ -448,7 +524,7 @@ module nh_top #(
       .ZMAX(ZMAX)
   ) u_ro (
       .clk                 (clk),
-      .rst_n               (rst_n_sync),
+      .rst_n               (rst_n_ro),
       .sc_ro_alloc_valid   (sc_ro_alloc_valid),
       .sc_ro_alloc_cwd     (sc_ro_alloc_cwd),
       .sc_ro_alloc_pages   (sc_ro_alloc_pages),
@@ -492,7 +568,7 @@ module nh_top #(
       .ZMAX(ZMAX)
   ) u_rg (
       .clk              (clk),
-      .rst_n            (rst_n_sync),
+      .rst_n            (rst_n_rg),
       .psel             (psel),
       .penable          (penable),
       .pwrite           (pwrite),

@@ -561,7 +561,7 @@ bind nh_top nh_gs_name_sva #(
     .ZMAX(ZMAX)
 ) u_nh_gs_name_sva (
     .clk                 (clk),
-    .rst_n               (rst_n_sync),
+    .rst_n               (rst_n_gs),
     .table_alloc         (u_gs.table_alloc),
     .table_held          (u_gs.table_records | u_gs.u_table.line_q),
     .co_gs_evt_valid     (co_gs_evt_valid),
