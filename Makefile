@@ -112,10 +112,10 @@ target2: $(VENV_STAMP)
 	  --onus $(ONUS) --noisy $(NOISY) --bursts $(TARGET2_BURSTS) --jobs $(JOBS) --no-coverage; status=$$?; \
 	grep -o "target 2.*" $(call TARGET_LOG,test_target2_isolation); exit $$status
 
-# The two forced-stop tests at full size, with Z = 256 codewords of the
-# 12-row code; CI runs them at ZMAX=64. The figures are the lines of each
-# test's log that start with "forced stops".
-FORCED_STOP_TESTS := test_high_water_no_overflow test_overflow_above_capacity
+# The forced-stop tests at full size, with Z = 256 codewords of 12-row
+# codes; CI runs them at ZMAX=64. The figures are the lines of each test's
+# log that start with "forced stops".
+FORCED_STOP_TESTS := test_high_water_no_overflow test_overflow_above_capacity test_sched_stop_per_lift
 
 .PHONY: forced-stops-256
 

@@ -48,6 +48,7 @@ CI_TESTS = [
     "test_sched_fairness_three_onus",
     "test_sched_cap_below_floor",
     "test_sched_soft_above_high",
+    "test_sched_stop_per_lift",
     "test_sched_refund",
     "test_sched_late_floor_one",
     "test_code_reload_traffic",

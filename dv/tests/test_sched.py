@@ -1,17 +1,22 @@
 """Top-level tests of the iteration scheduler: floor, cap, pool, soft mark and deficit round robin."""
 
+import bisect
 import itertools
 import os
 import zlib
 from dataclasses import dataclass
 
 import cocotb
+import numpy as np
 
 from nh_model import codes
+from nh_model.cut import cut
 
 from tb import regmap as rm
+from tb import start
+from tb.agents import Agent
 from tb.env import Env
-from tb.line import D64, FULL_RATE, LANES, RANDOM_LLRS, codeword_rate
+from tb.line import D32, D64, FULL_RATE, LANES, RANDOM_LLRS, codeword_rate
 from tb.sched import Budget, Contender, LevelWatch, decoded, onu_extras, outcomes, wait_in_flight
 from tb.watchdog import bounded, size_scale
 from test_review import set_noise
@@ -33,6 +38,7 @@ CYCLE_LIMITS = {
     "test_sched_late_floor_one": 15_000 * SIZE,
     "test_sched_cap_below_floor": 36_000 * SIZE,
     "test_sched_soft_above_high": 21_000 * SIZE,
+    "test_sched_stop_per_lift": 105_000 * SIZE,
 }
 
 # Eb/N0 of codewords that never converge, and of codewords that converge in two to four iterations
@@ -294,6 +300,190 @@ async def test_sched_high_mark(dut):
             failures.append(f"high mark 1: reached the floor while the burst arrived: {d.describe()}")
     env.log.info("iterations inside the burst: "
                  + ", ".join(f"{d.record.iters}{'' if d.converges else '*'}" for d in inside))
+    await finish(env, failures)
+
+
+# Forced stops on a 64-column code. Per spacing, a burst of four codewords
+# that never converge fills the decoder slots, and FILL_GAP idle words after
+# it four one-codeword bursts follow with the spacing's idle words between
+# them. The first spacing is the one listed, the others are drawn.
+WIDE_FLOOR = 30
+WIDE_SOFT_MARK = 15
+WIDE_HIGH_MARK = 4
+FILL_GAP = (40, 60)
+LISTED_SPACING = (13, 58, 92)
+DRAWN_SPACINGS = 7
+SPACING_RANGE = (0, 100)
+WIDE_LEAD_WORDS = 400
+DEC_SLOTS = 4
+
+
+def wide_code(z):
+    return codes.staircase_code(np.random.default_rng(list(b"wide staircase")), 12, 64, z, name="wide staircase")
+
+
+class IngestLedger(Agent):
+    """Load commands, ingest slot releases and the ingest level, from the nets between the units."""
+
+    def __init__(self, env):
+        super().__init__(env.engine)
+        self.loads = []
+        self.releases = []
+        self.levels = []
+        self.free = [(0, 0)]
+
+    def sample(self):
+        if self.engine.in_reset:
+            return
+        cycle = self.engine.cycle
+        if self.read("sc_dc_load_valid"):
+            self.loads.append((cycle, self.read("sc_dc_load_dslot"), self.read("sc_dc_load_islot")))
+        if self.read("dc_ig_release_valid"):
+            self.releases.append((cycle, self.read("dc_ig_release_slot")))
+        level = self.read("ig_sc_level")
+        if not self.levels or self.levels[-1][1] != level:
+            self.levels.append((cycle, level))
+        free = bin(self.read("dc_sc_slot_free")).count("1")
+        if self.free[-1][1] != free:
+            self.free.append((cycle, free))
+
+    def free_at(self, cycle):
+        return self.free[bisect.bisect_right(self.free, (cycle, DEC_SLOTS)) - 1][1]
+
+    def peak(self, first, last):
+        before = [level for cycle, level in self.levels if cycle < first][-1:]
+        return max(before + [level for cycle, level in self.levels if first <= cycle <= last])
+
+
+def codeword_starts_of(env, plans, code):
+    """(cycle, onu, index) of the first payload word of every codeword of the planned bursts."""
+    starts = []
+    for plan in plans:
+        if plan.lock < 0:
+            continue
+        layout = cut(code.n, code.k, 0, 0, plan.txn.words)
+        for index in range(layout.count):
+            word = (plan.lock + 1 + layout.start(index)) // LANES
+            starts.append((env.epoch.word_cycle[word], plan.txn.onu, index))
+    return sorted(starts)
+
+
+def lifts(starts, ledger, since, mark):
+    """Codeword starts that bring the ingest level, less the decoder slots on their way to free an ingest slot, to
+    the mark or above.
+
+    The level counts every codeword from its start until the decoder
+    releases its ingest slot. A decoder slot is on its way while it is free
+    or loading, and it is loading from its load command until the release of
+    the ingest slot that the command named. Releases go first within a cycle
+    and starts last. Returns (cycle, onu, index, level) per lift and the
+    highest level reached.
+    """
+    events = [(cycle, 0, slot, None) for cycle, slot in ledger.releases if cycle >= since]
+    events += [(cycle, 1, islot, None) for cycle, _, islot in ledger.loads if cycle >= since]
+    events += [(cycle, 2, onu, index) for cycle, onu, index in starts]
+    level, highest, loading, found = 0, 0, set(), []
+    for cycle, kind, what, index in sorted(events, key=lambda event: event[:2]):
+        if kind == 0:
+            level -= 1
+            loading.discard(what)
+        elif kind == 1:
+            loading.add(what)
+        else:
+            level += 1
+            highest = max(highest, level)
+            if level - len(loading) - ledger.free_at(cycle) >= mark:
+                found.append((cycle, what, index, level))
+    return found, highest
+
+
+async def lift_round(env, code, ledger, name, first_onu, fill_gap, spacing):
+    """One burst that fills the decoder slots, then single codewords after the given idle words.
+
+    Returns the failures, the number of lifts and the number of codewords stopped below the floor.
+    """
+    failures = []
+    since = env.engine.cycle
+    records_before = len(env.epoch.records)
+    plans = [env.burst(first_onu, 0, code, burst_words(code, 4), D32, window=2, lead_words=WIDE_LEAD_WORDS,
+                       codeword_ebn0=[RANDOM_LLRS] * 4)]
+    for number, idle in enumerate((fill_gap,) + tuple(spacing)):
+        plans.append(env.burst(first_onu + 1 + number, 0, code, burst_words(code, 1), D32, window=2,
+                               after=LANES * (plans[-1].last_word + 1 + idle), codeword_ebn0=[RANDOM_LLRS]))
+    placed = tuple((later.lock - later.image.delim_end) // LANES - earlier.last_word - 1
+                   for earlier, later in zip(plans, plans[1:]))
+    if placed != (fill_gap,) + tuple(spacing):
+        failures.append(f"stimulus: {name}: idle words {placed}, planned {(fill_gap,) + tuple(spacing)}")
+    while env.mac.pending():
+        await env.cycles(20)
+    await env.drain()
+
+    # lifts of the level, each with the four decoder slots still short of the floor
+    iteration = 4 * code.m_b
+    starts = codeword_starts_of(env, plans, code)
+    if len(starts) != 8:
+        failures.append(f"stimulus: {name}: {len(starts)} codewords started, 8 planned")
+    lifted, highest = lifts(starts, ledger, since, WIDE_HIGH_MARK)
+    for cycle, onu, index, level in lifted:
+        ages = {}
+        for load_cycle, dslot, _ in ledger.loads:
+            if since <= load_cycle < cycle:
+                ages[dslot] = cycle - load_cycle
+        if len(ages) < 4 or max(ages.values()) >= (WIDE_FLOOR - 1) * iteration:
+            failures.append(f"stimulus: {name}: ONU {onu} codeword {index} lifted the level to {level} in cycle "
+                            f"{cycle} with decoder slots loaded {ages} cycles before, not four below the floor")
+    seen = ledger.peak(since, env.engine.cycle)
+    if seen != highest:
+        failures.append(f"{name}: ingest level peaked at {seen}, {highest} from the codeword starts and releases")
+
+    onus = {plan.txn.onu for plan in plans}
+    mine = [rec for rec in env.epoch.records[records_before:] if rec.onu in onus and not rec.aborted]
+    stopped = [rec for rec in mine if rec.failed and rec.iters < WIDE_FLOOR]
+    text = (f"{name}: idle words {fill_gap} then {', '.join(map(str, spacing))}, lifted by "
+            + (", ".join(f"ONU {onu} in cycle {cycle}" for cycle, onu, _, _ in lifted) or "none")
+            + ", stopped below the floor: " + (", ".join(rec.brief() for rec in stopped) or "none"))
+    env.log.info(text)
+    if len(stopped) != len(lifted):
+        failures.append(f"{text}: {len(stopped)} stopped, {len(lifted)} expected")
+    if len(mine) != 8:
+        failures.append(f"{name}: {len(mine)} decoded records of 8 codewords")
+    return failures, len(lifted), len(stopped)
+
+
+@bounded(CYCLE_LIMITS)
+async def test_sched_stop_per_lift(dut):
+    """A 64-column code at the high-water mark: one codeword stops below the floor per codeword that lifts the
+    level to the mark."""
+    code = wide_code(ZMAX)
+    env = await start.bring_up(dut, "test_sched_stop_per_lift", [(0, code)], rate=1.0, ready_prob=1.0,
+                               stall_prob=0.0, allow_forced_stop=True)
+    env.pattern.jitter = 0.0
+    await env.fw.set_profile(0, D32, max_err=3, window=2, code_slot=0)
+    await env.fw.set_budget(floor=WIDE_FLOOR, cap=WIDE_FLOOR)
+    await env.fw.set_scheduler(credit=0, soft_mark=WIDE_SOFT_MARK, high_mark=WIDE_HIGH_MARK)
+    ledger = env.engine.add(IngestLedger(env))
+    await env.cycles(20)
+
+    failures = []
+    spacings = [("listed spacing", LISTED_SPACING)]
+    spacings += [(f"drawn spacing {n + 1}", tuple(env.random.randint(*SPACING_RANGE) for _ in range(3)))
+                 for n in range(DRAWN_SPACINGS)]
+    lifted = stopped = 0
+    differ = []
+    for number, (name, spacing) in enumerate(spacings):
+        found, lifts_seen, stops_seen = await lift_round(env, code, ledger, name, 100 + 8 * number,
+                                                         env.random.randint(*FILL_GAP), spacing)
+        failures += found
+        lifted += lifts_seen
+        stopped += stops_seen
+        if stops_seen != lifts_seen:
+            differ.append(name)
+    env.log.info(f"forced stops at Z = {code.z}, one per lift: {len(spacings)} spacings, {lifted} codewords lifted "
+                 f"the level to SC_HIGH_MARK, {stopped} stopped below the floor, spacings that differ: "
+                 f"{', '.join(differ) or 'none'}")
+    overflows = await env.fw.read(rm.CNT_OVERFLOW)
+    if overflows:
+        failures.append(f"CNT_OVERFLOW reads {overflows}")
     await finish(env, failures)
 
 

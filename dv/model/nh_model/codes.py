@@ -23,8 +23,9 @@ class Code:
     the (weight, z) array of the variables of its check nodes.
 
     ``encode`` needs the dual-diagonal parity part of IEEE 802.11n in the last
-    ``m_b`` columns (see ``dual_diagonal``). Codes without it can still be
-    decoded and checked with ``syndrome``.
+    ``m_b`` columns (see ``dual_diagonal``) or an identity staircase there
+    (see ``staircase``). Codes without either can still be decoded and
+    checked with ``syndrome``.
     """
 
     name: str
@@ -97,10 +98,19 @@ class Code:
                 and sh[0, 0] == sh[m - 1, 0] and sh[self.middle_row, 0] == 0
                 and not np.any(sh[:, 1:][want[:, 1:]]))
 
+    def staircase(self):
+        """Whether parity column j of the last m_b is enabled in rows j and j + 1 only, with shift 0."""
+        m, kb = self.m_b, self.n_b - self.m_b
+        want = np.zeros((m, m), dtype=bool)
+        for j in range(m):
+            want[j:j + 2, j] = True
+        return np.array_equal(self.enable[:, kb:], want) and not np.any(self.shift[:, kb:])
+
     def encode(self, info):
         """Systematic codeword(s) for info bits of shape (k,) or (batch, k), np.uint8."""
-        if not self.dual_diagonal():
-            raise ValueError(f"code {self.name} has no dual-diagonal parity part")
+        stairs = self.staircase()
+        if not stairs and not self.dual_diagonal():
+            raise ValueError(f"code {self.name} has neither a dual-diagonal nor a staircase parity part")
         info = np.asarray(info, dtype=np.uint8)
         single = info.ndim == 1
         info = np.atleast_2d(info)
@@ -116,6 +126,13 @@ class Code:
         for r in range(m):
             for c in self.columns[r][self.columns[r] < kb]:
                 lam[:, r] ^= blocks[:, c, (lanes + self.shift[r, c]) % z]
+
+        # Row r of a staircase checks parity blocks r - 1 and r, so each
+        # parity block is the running sum of the row sums.
+        if stairs:
+            parity = np.bitwise_xor.accumulate(lam, axis=1)
+            cw = np.concatenate([info, parity.reshape(batch, m * z)], axis=1)
+            return cw[0] if single else cw
 
         # back substitution
         a = self.shift[0, kb]
@@ -201,6 +218,25 @@ def random_code(rng, m_b, n_b, z, max_weight=24, name="random"):
         enable[rows, c] = True
         shift[rows, c] = rng.integers(0, z, size=degree)
     return Code(name, m_b, n_b, z, enable, shift, middle)
+
+
+def staircase_code(rng, m_b, n_b, z, degree=3, name="staircase"):
+    """A code with an identity staircase in the parity columns and degree entries in every information column.
+
+    Shifts are drawn at Z_REF and reduced as h mod z, so the same rng state
+    gives the same graph at every z. Each information column takes the
+    rows that have the fewest entries so far, ties broken at random.
+    """
+    kb = n_b - m_b
+    base = -np.ones((m_b, n_b), dtype=np.int64)
+    for j in range(m_b):
+        base[j:j + 2, kb + j] = 0
+    weight = np.zeros(m_b)
+    for c in range(kb):
+        rows = np.argsort(weight + rng.random(m_b) * 0.5)[:degree]
+        weight[rows] += 1
+        base[rows, c] = rng.integers(0, Z_REF, size=degree)
+    return from_base(name, base, z)
 
 
 def has_four_cycle(code):

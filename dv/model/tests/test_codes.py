@@ -112,6 +112,19 @@ def test_random_codes_encode(seed_name):
     assert all(codes.check_with_galois(code, cw))
 
 
+@pytest.mark.parametrize("z", [16, 64, 256])
+def test_staircase_code_encodes(z):
+    code = codes.staircase_code(np.random.default_rng(list(b"staircase")), 12, 64, z)
+    assert code.staircase() and not code.dual_diagonal()
+    assert np.all(code.enable[:, :code.n_b - code.m_b].sum(axis=0) == 3)
+    assert 2 <= code.row_weights.min() and code.row_weights.max() <= 24
+    rng = np.random.default_rng(z)
+    cw = code.encode(channel.random_info(rng, code, batch=3))
+    assert not code.syndrome(cw).any()
+    if z == 16:
+        assert all(codes.check_with_galois(code, cw))
+
+
 def test_bad_shift_refused():
     base = np.zeros((4, 8), dtype=int)
     with pytest.raises(ValueError):
