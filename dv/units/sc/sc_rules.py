@@ -6,10 +6,11 @@ from itertools import permutations
 ONE_ITER = 16
 DEC_SLOTS = 4
 
-# Cycles a slot counts as loading after its load command. The checker takes
-# the count as uncertain a few cycles either side, and takes a slot as
-# certainly stopping for a few cycles after its stop decision.
-LOADING = 20
+# A slot counts as loading from its load command until the decoder releases
+# the ingest slot that the command named. The checker takes the start as
+# uncertain for a few cycles and the end as uncertain for a few cycles after
+# the release, and takes a slot as certainly stopping for a few cycles after
+# its stop decision.
 LOADING_SLACK = 3
 STOPPING = 4
 
@@ -71,7 +72,9 @@ class RuleSlot:
     tag: int = 0
     key: tuple = ()
     count: int = 0
+    islot: int = -1
     load_cycle: int = -1000
+    release_cycle: int = None
     stop_cycle: int = -1000
     last_bnd: int = -1000
     asking: bool = False
@@ -141,6 +144,8 @@ class Rules:
         self.window = None
         self.last_high = -1000
         self.must_stop = {}
+        self.nets = []
+        self.marks = 0
 
     def fail(self, cycle, text):
         message = f"cycle {cycle}: {text}"
@@ -165,11 +170,21 @@ class Rules:
         if previous is not None and not previous.rst_n:
             previous = None
 
+        self.releases(cycle, sample)
         self.admission(cycle, sample, previous)
         self.answers(cycle, sample, previous)
         self.aborts(cycle, sample)
         self.match_pool(cycle, sample)
         self.watch_high(cycle, sample)
+
+    def releases(self, cycle, s):
+        if not s.release_valid:
+            return
+        for slot in self.slots:
+            if slot.islot == s.release_slot and slot.release_cycle is None and slot.load_cycle < cycle:
+                slot.release_cycle = cycle
+                return
+        self.fail(cycle, f"testbench: release of ingest slot {s.release_slot}, which no load named")
 
     # admission
     def ready(self, sample):
@@ -220,7 +235,7 @@ class Rules:
             self.slots[dslot] = RuleSlot(state="run", onu=cwd_field(s.load_cwd, "onu"),
                                          tag=cwd_field(s.load_cwd, "tag"),
                                          key=(cwd_field(s.load_cwd, "burst"), cwd_field(s.load_cwd, "idx")),
-                                         load_cycle=cycle, last_bnd=cycle)
+                                         islot=s.load_islot, load_cycle=cycle, last_bnd=cycle)
             self.pending.append((cycle, "gain", s.credit))
             self.admissions.append((cycle, dslot, self.slots[dslot].key))
 
@@ -254,14 +269,19 @@ class Rules:
         return [sample.level for sample in self.samples[-3:-1] if sample.rst_n] or [self.samples[-1].level]
 
     def corrections(self, cycle):
-        """Fewest and most decoder slots that the high-water rule can take off the ingest level."""
+        """Fewest and most decoder slots that the high-water rule can take off this cycle's ingest level.
+
+        The level of a cycle still holds an ingest slot that is released in
+        that cycle, so its load still counts there.
+        """
         least = most = 0
         for slot in self.slots:
             if slot.state == "run":
                 age = cycle - slot.load_cycle
-                if LOADING_SLACK - 1 <= age < LOADING - LOADING_SLACK:
+                released = slot.release_cycle
+                if age >= LOADING_SLACK - 1 and (released is None or cycle <= released):
                     least += 1
-                if -1 <= age <= LOADING + LOADING_SLACK:
+                if age >= -1 and (released is None or cycle <= released + LOADING_SLACK):
                     most += 1
             else:
                 most += 1
@@ -269,9 +289,14 @@ class Rules:
                     least += 1
         return least, most
 
-    def effective(self, cycle, levels):
-        least, most = self.corrections(cycle)
-        return min(levels) - most, max(levels) - least
+    def effective(self):
+        """Lowest and highest net level that a decision of this cycle can read.
+
+        Each level is taken with the slots that counted in its own cycle, one
+        or two cycles back.
+        """
+        nets = self.nets[-3:-1] or self.nets[-1:]
+        return min(level - most for level, _, most in nets), max(level - least for level, least, _ in nets)
 
     def mark_possible(self, slot):
         """Whether a mark can have been set on the slot since its last boundary.
@@ -340,6 +365,7 @@ class Rules:
                 reason = "cap"
             elif stop:
                 reason = "forced"
+                self.take_mark(cycle, dslot, iters)
                 if not self.mark_possible(slot):
                     self.fail(cycle, f"slot {dslot} stopped at iteration {iters}, before iteration {iters + 1} that "
                                      f"{'the floor ' + str(s.floor) if iters < s.floor else 'a grant'} gives it, "
@@ -549,9 +575,33 @@ class Rules:
             self.pending = [event for event in self.pending if event not in stale]
 
     # high-water mark
+    def take_mark(self, cycle, dslot, iters):
+        if self.marks:
+            self.marks -= 1
+            return
+        self.fail(cycle, f"slot {dslot} forced to stop after iteration {iters}, although every mark that the "
+                         "level allowed had been used by an earlier forced stop")
+
+    def count_marks(self, high, mark):
+        """Most marks that can stand now: one more in every cycle in which the net level less them reaches the mark.
+
+        A mark is cleared by the forced stop that uses it. A marked slot
+        that stops otherwise keeps its mark here, which only loosens the
+        bound.
+        """
+        markable = sum(1 for slot in self.slots if slot.state == "run")
+        self.marks = min(self.marks, markable)
+        if high - self.marks >= mark and self.marks < markable:
+            self.marks += 1
+
     def watch_high(self, cycle, s):
+        least, most = self.corrections(cycle)
+        self.nets.append((s.level, least, most))
+        if len(self.nets) > 3:
+            self.nets.pop(0)
         levels = self.levels()
-        low, high = self.effective(cycle, levels)
+        low, high = self.effective()
+        self.count_marks(high, s.high)
         if high >= s.high:
             self.last_high = cycle
         running = {dslot for dslot, slot in enumerate(self.slots) if slot.state == "run"}

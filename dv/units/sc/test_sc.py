@@ -33,6 +33,7 @@ CYCLE_LIMITS = {
     "test_soft_mark": 3_000,
     "test_high_mark": 7_000,
     "test_high_mark_after_refusals": 2_300,
+    "test_high_mark_long_load": 30_000,
     "test_fairness": 2_900,
     "test_fairness_quantum": 2_600,
     "test_deficit_reset": 5_400,
@@ -56,13 +57,16 @@ PAGES = 144
 ITER_MAX = 63
 
 INPUTS = ["rst_n", "ig_sc_head_valid", "ig_sc_head_slot", "ig_sc_head_cwd", "ig_sc_level", "gs_tag_aborted",
-          "dc_sc_slot_free", "dc_sc_bnd_valid", "dc_sc_bnd_dslot", "dc_sc_bnd_iters", "dc_sc_bnd_clean",
+          "dc_sc_slot_free", "dc_ig_release_valid", "dc_ig_release_slot", "dc_sc_bnd_valid", "dc_sc_bnd_dslot",
+          "dc_sc_bnd_iters", "dc_sc_bnd_clean",
           "ro_sc_desc_avail", "ro_sc_next_desc", "ro_sc_pages_free", "rg_sc_floor", "rg_sc_cap", "rg_sc_pool_credit",
           "rg_sc_pool_max", "rg_sc_soft_mark", "rg_sc_high_mark", "rg_sc_quantum"]
 
-# decoder timing, in cycles after the load command
+# decoder timing: a load releases its ingest slot after its own load time,
+# in order of load commands, and the first row follows the release
+LOAD_TIME = 19
 FIRST_ROW = 24
-RELEASE = 19
+ROW_AFTER_RELEASE = FIRST_ROW - LOAD_TIME
 
 # An announced last iteration frees its slot this many cycles before the
 # boundary it does not report.
@@ -88,6 +92,7 @@ class Codeword:
     k: int = 3328
     s: int = 0
     fill: int = 24
+    load_time: int = LOAD_TIME
     tag: int = 0
     burst: int = 0
     index: int = 0
@@ -96,6 +101,7 @@ class Codeword:
     dslot: int = -1
     desc: int = -1
     admit_cycle: int = -1
+    release_cycle: int = -1
     stop_cycle: int = -1
     iters: int = 0
     outcome: str = ""
@@ -127,7 +133,6 @@ class Ingest:
         self.slots = [None] * ING_SLOTS
         self.state = ["free"] * ING_SLOTS
         self.ready_at = [0] * ING_SLOTS
-        self.release_at = {}
         self.waiting = deque()
         self.arrivals = deque()
         self.held = 0
@@ -152,10 +157,8 @@ class Ingest:
             codeword = self.slots[slot]
             codeword.admit_cycle = cycle
             codeword.islot = slot
-        for slot, when in list(self.release_at.items()):
-            if when <= cycle:
-                del self.release_at[slot]
-                self.free(slot)
+        if s.release_valid and self.state[s.release_slot] == "admitted":
+            self.free(s.release_slot)
 
     def free(self, slot):
         self.state[slot] = "free"
@@ -239,6 +242,8 @@ class Decoder:
         self.slots = [DecoderSlot() for _ in range(DEC_SLOTS)]
         self.asked = {}
         self.unload_stall = 0
+        self.releases = {}
+        self.last_release = 0
 
     def observe(self, s, cycle):
         b = self.bench
@@ -249,10 +254,13 @@ class Decoder:
                 b.rules.fail(cycle, f"load of an unknown codeword {s.load_cwd:#x}")
             else:
                 codeword.dslot = s.load_dslot
-                start = cycle + FIRST_ROW + codeword.iter_time
+                release = max(cycle + codeword.load_time, self.last_release + 1)
+                self.last_release = release
+                self.releases[release] = s.load_islot
+                codeword.release_cycle = release
+                start = release + ROW_AFTER_RELEASE + codeword.iter_time
                 start += (s.load_dslot - start) % 4
                 self.slots[s.load_dslot] = DecoderSlot(codeword, "run", 0, start)
-                b.ingest.release_at[s.load_islot] = cycle + RELEASE
                 b.reorder.take(codeword, s.next_desc)
         dslot = self.asked.pop(cycle - 1, None)
         if dslot is not None:
@@ -268,7 +276,8 @@ class Decoder:
                     dslot in self.asked.values()):
                 slot.codeword.outcome = "aborted in decoder"
                 slot.codeword.iters = slot.count
-                self.finish(slot, cycle + 6)
+                # a load in progress runs to its release before the slot is free again
+                self.finish(slot, max(cycle + 6, slot.codeword.release_cycle + 1))
 
     def end(self, slot, cycle, free_at):
         codeword = slot.codeword
@@ -285,6 +294,11 @@ class Decoder:
 
     def plan(self, cycle):
         b = self.bench
+        if cycle in self.releases:
+            b.drive("dc_ig_release_valid", 1)
+            b.drive("dc_ig_release_slot", self.releases.pop(cycle))
+        else:
+            b.drive("dc_ig_release_valid", 0)
         for slot in self.slots:
             if slot.state == "run" and slot.final and cycle >= slot.next_bnd - LAST_OFFER:
                 slot.count += 1
@@ -435,9 +449,10 @@ class Bench:
                 self.traced_aborted = sample.aborted
                 self.log.info(f"{self.cycle}: aborted {sample.aborted:#x} slots "
                               f"{[(d.state, d.codeword.tag if d.codeword else None) for d in self.decoder.slots]}")
-            if TRACE and (sample.admit or sample.dec_valid or sample.bnd_valid or TRACE_ALL):
+            if TRACE and (sample.admit or sample.dec_valid or sample.bnd_valid or sample.release_valid or TRACE_ALL):
                 self.log.info(f"{self.cycle}: head {sample.head_valid}/{sample.head_slot} level {sample.level} "
                               f"free {sample.slot_free:04b} admit {sample.admit}->{sample.load_dslot} "
+                              f"release {sample.release_valid}/{sample.release_slot} "
                               f"bnd {sample.bnd_valid}/{sample.bnd_dslot}/{sample.bnd_iters}/{sample.bnd_clean} "
                               f"dec {sample.dec_valid}/{sample.dec_dslot}/{sample.dec_stop}/{sample.dec_last} "
                               f"pool {sample.pool} "
@@ -491,13 +506,15 @@ class Bench:
 
     def decoder_idle(self):
         self.drive("dc_sc_bnd_valid", 0)
+        self.drive("dc_ig_release_valid", 0)
 
     def sample(self):
         d = self.driven
         s = SimpleNamespace(
             rst_n=d.get("rst_n", 0), head_valid=d.get("ig_sc_head_valid", 0), head_slot=d.get("ig_sc_head_slot", 0),
             head_cwd=d.get("ig_sc_head_cwd", 0), level=d.get("ig_sc_level", 0), aborted=d.get("gs_tag_aborted", 0),
-            slot_free=d.get("dc_sc_slot_free", 0), bnd_valid=d.get("dc_sc_bnd_valid", 0),
+            slot_free=d.get("dc_sc_slot_free", 0), release_valid=d.get("dc_ig_release_valid", 0),
+            release_slot=d.get("dc_ig_release_slot", 0), bnd_valid=d.get("dc_sc_bnd_valid", 0),
             bnd_dslot=d.get("dc_sc_bnd_dslot", 0), bnd_iters=d.get("dc_sc_bnd_iters", 0),
             bnd_clean=d.get("dc_sc_bnd_clean", 0), desc_avail=d.get("ro_sc_desc_avail", 0),
             next_desc=d.get("ro_sc_next_desc", 0), pages_free=d.get("ro_sc_pages_free", 0),
@@ -808,7 +825,8 @@ async def test_high_mark(dut):
     # one under the mark once all four run: everything reaches the floor
     quiet = [bench.burst(onu=n, iter_time=48, at=bench.cycle + 40 * n)[0] for n in range(4)]
     await bench.wait_until(lambda: all(c.admit_cycle > 0 for c in quiet), 400, "four admissions")
-    await bench.cycles(RELEASE + 4)
+    await bench.wait_until(lambda: not bench.decoder.releases, 100, "four loads released")
+    await bench.cycles(4)
     bench.ingest.hold(3)
     await bench.drain()
     expect(bench, final_iters(quiet) == [16] * 4, f"level under the high-water mark: {final_iters(quiet)}")
@@ -856,6 +874,38 @@ async def test_high_mark_after_refusals(dut):
            f"codewords loaded at the high-water mark ran {final_iters(following[:4])}, expected a forced stop below "
            "the floor")
     expect(bench, rules.forced, "no forced stop")
+    bench.finish()
+
+
+@bounded(CYCLE_LIMITS)
+async def test_high_mark_long_load(dut):
+    """Loads that outlast 20 cycles: the level reaches the mark once per round, and exactly one codeword stops."""
+    budget = Budget(floor=30, cap=30, credit=0, soft=15, high=4)
+    bench = await start(dut, "high_mark_long_load", budget)
+    rules = bench.rules
+
+    # Four codewords that never converge fill the decoder slots, and four
+    # more lift the level to the mark while the first four are far from the
+    # floor. The load into the slot that the forced stop frees takes longer
+    # than 20 cycles to release its ingest slot.
+    for load_time in (45, 32, 60):
+        running = [bench.burst(onu=n, iter_time=48, at=bench.cycle + 30 * n)[0] for n in range(4)]
+        await bench.wait_until(lambda: all(c.admit_cycle > 0 for c in running), 400, "four admissions")
+        await bench.cycles(48 * 4)
+        waiting = [bench.burst(onu=4 + n, iter_time=48, load_time=load_time, at=bench.cycle + 40 * n)[0]
+                   for n in range(4)]
+        before = len(rules.forced)
+        await bench.drain()
+        forced = rules.forced[before:]
+        stopped = [c for c in running + waiting if c.iters < budget.floor]
+        expect(bench, len(forced) == 1 and len(stopped) == 1,
+               f"loads of {load_time} cycles: forced stops {forced}, codewords below the floor "
+               f"{[(c.key, c.iters) for c in stopped]}, expected one")
+        first = min(waiting, key=lambda c: c.admit_cycle)
+        expect(bench, first.release_cycle - first.admit_cycle > 20,
+               f"stimulus: the load after the forced stop released its ingest slot "
+               f"{first.release_cycle - first.admit_cycle} cycles after its command")
+        bench.log.info(f"loads of {load_time} cycles: iterations {final_iters(running + waiting)}")
     bench.finish()
 
 
@@ -1078,6 +1128,7 @@ class Traffic:
     iter_times: tuple = (16, 32, 48)
     abort_rate: float = 0.1
     stalls: bool = True
+    long_loads: float = 0.2
 
 
 async def random_traffic(bench, traffic, cycles):
@@ -1091,7 +1142,9 @@ async def random_traffic(bench, traffic, cycles):
         iter_time = rng.choice(traffic.iter_times)
         k = rng.randrange(1024, 3329)
         s = rng.randrange(0, k - 256)
-        for codeword in bench.burst(onu=onu, count=count, iter_time=iter_time, k=k, s=s, fill=rng.randrange(8, 40)):
+        load_time = rng.randint(23, 60) if rng.random() < traffic.long_loads else rng.randint(12, 22)
+        for codeword in bench.burst(onu=onu, count=count, iter_time=iter_time, k=k, s=s, fill=rng.randrange(8, 40),
+                                    load_time=load_time):
             roll = rng.random()
             if roll < 0.3:
                 codeword.converges = rng.randint(1, budget.floor)
