@@ -33,7 +33,7 @@ CYCLE_LIMITS = {
     "test_soft_mark": 3_000,
     "test_high_mark": 7_000,
     "test_high_mark_after_refusals": 2_300,
-    "test_high_mark_long_load": 30_000,
+    "test_high_mark_long_load": 28_000,
     "test_fairness": 2_900,
     "test_fairness_quantum": 2_600,
     "test_deficit_reset": 5_400,
