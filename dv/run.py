@@ -767,12 +767,20 @@ def run_model_tests():
     return [("model_tests", done.returncode == 0, f"pytest exit {done.returncode}")]
 
 
+def verdict(name, ok, message):
+    """pass, known or fail. Only the failure that a test's listing names is known."""
+    if ok:
+        return "pass"
+    issue = KNOWN_ISSUES.get(name)
+    first = message.splitlines()[0] if message else ""
+    return "known" if issue is not None and re.fullmatch(issue.failure, first) else "fail"
+
+
 def write_manifest(names, outcome, ctx):
     """The tests asked for, their outcomes and the folder of every simulation, for dv/coverage_check/report.py."""
     COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
     text = "tests " + " ".join(names) + "\n"
-    text += "".join(f"result {name} {'pass' if ok else 'known' if name in KNOWN_ISSUES else 'fail'}\n"
-                    for name, ok, _ in outcome)
+    text += "".join(f"result {name} {verdict(name, ok, msg)}\n" for name, ok, msg in outcome)
     text += "".join(f"case {top} {name} {folder.resolve()}\n" for top, name, folder in ctx.simulated)
     (COVERAGE_DIR / "manifest.txt").write_text(text)
 
@@ -788,18 +796,19 @@ def run_co(args, plusargs, ctx):
 def run_dc(names, args, plusargs, ctx):
     import run_dc
 
-    # the turnaround measurement is its own entry, so that its known miss does
-    # not hide the other decoder unit tests
+    # Each turnaround entry gives two results, the decode of its run and the
+    # figures of that run against the plan, so that a figure above the plan
+    # does not hide a wrong decode.
     found = []
     if "dc_unit" in names:
         ok, msg = run_dc.run(ROOT, args.seed, plusargs=plusargs, ctx=ctx)
         found.append(("dc_unit", ok, msg))
-    if "dc_turnaround" in names:
-        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround"], plusargs=plusargs, ctx=ctx)
-        found.append(("dc_turnaround", ok, msg))
-    if "dc_turnaround_decided" in names:
-        ok, msg = run_dc.run(ROOT, args.seed, tests=["test_slot_turnaround_decided"], plusargs=plusargs, ctx=ctx)
-        found.append(("dc_turnaround_decided", ok, msg))
+    for entry, test in (("dc_turnaround", "test_slot_turnaround"),
+                        ("dc_turnaround_decided", "test_slot_turnaround_decided")):
+        if entry in names:
+            for result, case in ((entry, test), (f"{entry}_figure", f"{test}_figure")):
+                ok, msg = run_dc.run(ROOT, args.seed, tests=[case], plusargs=plusargs, ctx=ctx)
+                found.append((result, ok, msg))
     if "dc_unit_z256" in names:
         ok, msg = run_dc.run(ROOT, args.seed, plusargs=plusargs, zmax=256, ctx=ctx)
         found.append(("dc_unit_z256", ok, msg))
@@ -858,23 +867,22 @@ def main():
     for name in unknown:
         outcome.append((name, False, "unknown test name"))
 
-    passed = failed = known = 0
+    counts = {"pass": 0, "known": 0, "fail": 0}
     for name, ok, msg in outcome:
-        if ok:
-            passed += 1
-            print(f"PASS {name}")
-        elif name in KNOWN_ISSUES:
-            known += 1
-            print(f"KNOWN {name}: {msg} [{KNOWN_ISSUES[name]}]")
+        state = verdict(name, ok, msg)
+        counts[state] += 1
+        issue = KNOWN_ISSUES.get(name)
+        if state == "pass":
+            print(f"PASS {name}" + (" (listed as a known issue, not shown in this run)" if issue else ""))
+        elif state == "known":
+            print(f"KNOWN {name}: {msg} [{issue.reason}]")
         else:
-            failed += 1
-            print(f"FAIL {name}: {msg}")
-    if known:
-        print(f"{known} failing tests are listed known issues and do not fail the run")
+            print(f"FAIL {name}: {msg}" + (f" (its listed failure is: {issue.failure})" if issue else ""))
     if args.coverage:
         write_manifest(names, outcome, ctx)
-    print(f"{passed} passed, {failed} failed, {time.time() - start:.0f} s with {ctx.jobs} jobs")
-    return 1 if failed else 0
+    print(f"{counts['pass']} passed, {counts['fail']} failed, {counts['known']} known, "
+          f"{time.time() - start:.0f} s with {ctx.jobs} jobs")
+    return 1 if counts["fail"] else 0
 
 
 if __name__ == "__main__":

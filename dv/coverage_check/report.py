@@ -14,7 +14,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT / "dv"))
 
-from run import CI_TESTS  # noqa: E402
+from run import CI_TESTS, KNOWN_ISSUES  # noqa: E402
 
 THRESHOLD = 90.0
 EXCLUSION_COLUMNS = ["kind", "target", "text", "reason"]
@@ -45,7 +45,10 @@ def read_manifest(path, any_tests):
     missing = [name for name in CI_TESTS if name not in asked]
     if missing and not any_tests:
         raise Problem(f"the run left out CI tests: {' '.join(missing)}")
-    failed = [name for name in asked if results.get(name) not in ("pass", "known")]
+    # dv/run.py writes known only for the failure that a test's listing names
+    failed = [name for name, state in results.items()
+              if state != "pass" and not (state == "known" and name in KNOWN_ISSUES)]
+    failed += [name for name in asked if name not in results]
     if failed:
         raise Problem(f"tests failed or gave no result: {' '.join(failed)}")
     models = {model for model, _, _ in cases}

@@ -1,15 +1,34 @@
-"""Tests that fail against the current design, each with its reason. They run but do not fail the run."""
+"""Tests that fail against the current design, with the failure each one is expected to show."""
 
+from dataclasses import dataclass
+
+
+@dataclass(frozen=True)
+class KnownIssue:
+    # A regular expression that the first line of the failing result's message
+    # must match in full. Later lines hold the assertion's own detail.
+    failure: str
+    reason: str
+
+
+# Any other failure of a listed test fails the run.
 KNOWN_ISSUES = {
-    "dc_turnaround": "decoder slot turnaround after an announced last iteration is 20 cycles (101.0 cycles per "
-                     "floor codeword), but 24 once in 36 codeword pairs, when a slot stops within about 20 cycles "
-                     "of another one and its load or unload waits for the other slot's",
-    "dc_turnaround_decided": "decoder slot turnaround is 24 cycles (102 cycles per floor codeword) against the "
-                             "planned 20 (101) when the stop is decided at the last boundary, because the load "
-                             "command follows the stop decision. nh_sc announces the last iteration of a codeword "
-                             "that runs to the floor, the cap or a refused grant, so at the top level this "
-                             "turnaround remains for converged codewords and forced stops",
-    "test_reset_held_access": "an APB write whose setup phase falls in reset completes one cycle after internal "
-                              "reset ends, with one wait state, where the specification accepts an access in the "
-                              "first cycle after reset and gives writes no wait state",
+    "dc_turnaround_figure": KnownIssue(
+        failure=r"test_slot_turnaround_figure: turnaround up to 24 cycles, plan 20",
+        reason="decoder slot turnaround after an announced last iteration is 20 cycles (101.0 cycles per floor "
+               "codeword), but 24 once in 36 codeword pairs, when a slot stops within about 20 cycles of another "
+               "one and its load or unload waits for the other slot's"),
+    "dc_turnaround_decided_figure": KnownIssue(
+        failure=r"test_slot_turnaround_decided_figure: turnaround up to 28 cycles, plan 20; "
+                r"102\.00 cycles per floor codeword, plan 101",
+        reason="decoder slot turnaround is 24 cycles (28 once in 36 codeword pairs, 102 cycles per floor codeword) "
+               "against the planned 20 (101) when the stop is decided at the last boundary, because the load "
+               "command follows the stop decision. nh_sc announces the last iteration of a codeword that runs to "
+               "the floor, the cap or a refused grant, so at the top level this turnaround remains for converged "
+               "codewords and forced stops"),
+    "test_reset_held_access": KnownIssue(
+        failure=r"2 check failures, first: cycle \d+: APB write to 0x0024 took 1 wait states, expected none",
+        reason="an APB write whose setup phase falls in reset completes one cycle after internal reset ends, with "
+               "one wait state, where the specification accepts an access in the first cycle after reset and "
+               "gives writes no wait state"),
 }

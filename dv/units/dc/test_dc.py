@@ -32,7 +32,9 @@ CYCLE_LIMITS = {
     "test_aborted_pop_keeps_mark": 1_300 * SIZE,
     "test_abort_train_unload_queue": 1_900 * SIZE,
     "test_slot_turnaround": 15_000 * SIZE,
+    "test_slot_turnaround_figure": 15_000 * SIZE,
     "test_slot_turnaround_decided": 16_000 * SIZE,
+    "test_slot_turnaround_decided_figure": 16_000 * SIZE,
 }
 
 DEC_SLOTS = 4
@@ -965,8 +967,13 @@ TURNAROUND_MAX = 20
 CYCLES_PER_CODEWORD_MAX = 101
 
 
-async def measure_turnaround(dut, name, announce):
-    """Four slots busy with r81 codewords that stop at an 8-iteration floor: cycles per codeword and turnaround."""
+async def run_floor_codewords(dut, name, announce):
+    """Four slots busy with r81 codewords that stop at an 8-iteration floor.
+
+    Every completion is checked against the model as in the other tests.
+    Returns the harness, the turnarounds measured in steady state and the
+    cycles per codeword.
+    """
     h = await start(dut, name)
     rng = np.random.default_rng(seed_of("turnaround-stimulus"))
     code = codes.r81(ZMAX)
@@ -1018,21 +1025,52 @@ async def measure_turnaround(dut, name, announce):
     h.log.info(f"steady state: {per_codeword} cycles per floor codeword at {DEC_SLOTS} slots "
                f"({FLOOR} iterations of {slot_time} cycles), plan {CYCLES_PER_CODEWORD_MAX}")
 
-    assert all(len(values) >= 6 for values in lost.values()), f"too few turnarounds measured: {lost}"
-    assert per_codeword is not None and rounds >= 6, "too few rounds measured"
-    finish(h)
-    assert max(steady) <= TURNAROUND_MAX, f"turnaround up to {max(steady)} cycles, plan {TURNAROUND_MAX}"
-    assert per_codeword <= CYCLES_PER_CODEWORD_MAX, \
-        f"{per_codeword:.2f} cycles per floor codeword, plan {CYCLES_PER_CODEWORD_MAX}"
+    if not all(len(values) >= 6 for values in lost.values()):
+        h.error(f"too few turnarounds measured: {lost}")
+    if per_codeword is None or rounds < 6:
+        h.error(f"too few rounds measured: {rounds}")
+    return h, steady, per_codeword
 
 
+def check_figures(steady, per_codeword):
+    """Fail with one message that names every figure above the plan."""
+    missed = []
+    if max(steady) > TURNAROUND_MAX:
+        missed.append(f"turnaround up to {max(steady)} cycles, plan {TURNAROUND_MAX}")
+    if per_codeword > CYCLES_PER_CODEWORD_MAX:
+        missed.append(f"{per_codeword:.2f} cycles per floor codeword, plan {CYCLES_PER_CODEWORD_MAX}")
+    if missed:
+        raise AssertionError("; ".join(missed))
+
+
+# The decode of the floor codewords and the turnaround figures are separate
+# tests over the same run, so that a figure above the plan leaves the decode
+# check standing on its own.
 @bounded(CYCLE_LIMITS)
 async def test_slot_turnaround(dut):
     """Floor codewords whose last iteration the scheduler announces at the boundary before it."""
-    await measure_turnaround(dut, "turnaround", True)
+    h, _, _ = await run_floor_codewords(dut, "turnaround", True)
+    finish(h)
+
+
+@bounded(CYCLE_LIMITS)
+async def test_slot_turnaround_figure(dut):
+    """Turnaround and cycles per codeword of the run of test_slot_turnaround, against the plan."""
+    h, steady, per_codeword = await run_floor_codewords(dut, "turnaround", True)
+    finish(h)
+    check_figures(steady, per_codeword)
 
 
 @bounded(CYCLE_LIMITS)
 async def test_slot_turnaround_decided(dut):
     """Floor codewords stopped by the decision at their last boundary."""
-    await measure_turnaround(dut, "turnaround-decided", False)
+    h, _, _ = await run_floor_codewords(dut, "turnaround-decided", False)
+    finish(h)
+
+
+@bounded(CYCLE_LIMITS)
+async def test_slot_turnaround_decided_figure(dut):
+    """Turnaround and cycles per codeword of the run of test_slot_turnaround_decided, against the plan."""
+    h, steady, per_codeword = await run_floor_codewords(dut, "turnaround-decided", False)
+    finish(h)
+    check_figures(steady, per_codeword)

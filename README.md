@@ -222,7 +222,7 @@ its place. Only the modules below have been through the whole flow so far.
 | Issue | Reason or figure |
 | --- | --- |
 | CI on 2 cores | `bash .ci/run` took 60.4 minutes under `taskset -c 0,1`, against the 60 minutes asked of it and the half hour that CI aims at (77 minutes in the run before). `make test` is 2,372 s of it, and its two largest model builds (854 s and 584 s) share the two cores with lint at `ZMAX=256` (see below). In a top-level test about three quarters of the process time is spent in the Verilator model, so faster testbench code halved the decoder unit tests' CPU time but moved the top-level tests by 20 % at most. The 8-core figure was not measured on this tree, because the other cores ran layout |
-| Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround`, a listed failing test). Converged codewords and forced stops are decided at the boundary and cost 24 (`dc_turnaround_decided`, a listed failing test) |
+| Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround_figure`, a listed failing result). Converged codewords and forced stops are decided at the boundary and cost 24, and 28 once in 36 (`dc_turnaround_decided_figure`, a listed failing result). The decode of every codeword of both runs is checked against the model as `dc_turnaround` and `dc_turnaround_decided`, which pass |
 | Target 1 failures at its operating point | At 3.10 dB, 30 of the 1,140 codewords end failed, against about 4 that the model does not converge within the cap when each is decoded on its own. The others are refused extra iterations by the shared pool at full load. The target counts no dropped codeword, and none is dropped |
 | The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
 | The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate |
