@@ -78,8 +78,8 @@ class Engine:
             self.cycle += 1
             if self.edges_since_release is not None:
                 self.edges_since_release += 1
-                # internal reset ends on the second rising edge after rst_n rises
-                if self.edges_since_release == 2:
+                # internal reset ends on the third rising edge after rst_n rises
+                if self.edges_since_release == 3:
                     self.in_reset = False
                     self.ready_cycle = self.cycle
                     self.edges_since_release = None
@@ -126,6 +126,7 @@ class ApbOp:
         self.cycle = None
         self.waits = 0
         self.cut_by_reset = False
+        self.set_up_in_reset = False
         self.done = Event()
 
 
@@ -149,6 +150,18 @@ class ApbMaster(Agent):
     def submit(self, addr, write, data=0, expect_err=False):
         op = ApbOp(addr, write, data, expect_err)
         self.queue.append(op)
+        return op
+
+    def set_up_now(self, addr, write, data=0, expect_err=False):
+        """Start a transfer in the current cycle, while rst_n is low, and hold it until pready."""
+        op = self.op = ApbOp(addr, write, data, expect_err)
+        op.set_up_in_reset = True
+        self.phase = "setup"
+        self.drive("psel", 1)
+        self.drive("penable", 0)
+        self.drive("pwrite", int(write))
+        self.drive("paddr", addr)
+        self.drive("pwdata", data if write else random.getrandbits(32))
         return op
 
     def reset_cut(self):
@@ -211,11 +224,14 @@ class ApbMaster(Agent):
         if op.expect_err is not None and op.err != op.expect_err:
             raise ProtocolError(f"APB {kind} {op.addr:#06x} data {op.data:#x}: pslverr {int(op.err)}, "
                                 f"expected {int(op.expect_err)}")
+        # A transfer set up in reset has its setup phase in the first cycle
+        # after reset, so the master sees one wait state more.
+        late = int(op.set_up_in_reset)
         in_window = CT_WINDOW[0] <= op.addr <= CT_WINDOW[1]
-        if op.write and not in_window and op.waits:
-            raise ProtocolError(f"APB write to {op.addr:#06x} took {op.waits} wait states, expected none")
-        if not op.write and op.waits == 0:
-            raise ProtocolError(f"APB read of {op.addr:#06x} had no wait state")
+        if op.write and not in_window and op.waits != late:
+            raise ProtocolError(f"APB write to {op.addr:#06x} took {op.waits} wait states, expected {late}")
+        if not op.write and op.waits <= late:
+            raise ProtocolError(f"APB read of {op.addr:#06x} took {op.waits} wait states, expected more than {late}")
 
 
 class GrantMaster(Agent):
@@ -291,6 +307,7 @@ class SoftDriver(Agent):
         self.frame_listeners = []
         self.hold_word = None
         self.push = False
+        self.frame_starts_in_reset = False
         self.drive("soft_valid", 0)
         self.drive("soft_frame_start", 0)
         self.drive("soft_llr", 0)
@@ -317,8 +334,12 @@ class SoftDriver(Agent):
         valid = self.pattern.next()
         if self.engine.in_reset or self.epoch is None:
             # words during reset are driven but must be ignored
+            if self.engine.in_reset and self.frame_starts_in_reset:
+                valid = start = True
+            else:
+                start = valid and self.draws.random() < 0.1
             self.drive("soft_valid", int(valid))
-            self.drive("soft_frame_start", int(valid and self.draws.random() < 0.1))
+            self.drive("soft_frame_start", int(start))
             if valid:
                 self.drive("soft_llr", self.garbage[self.engine.cycle % 4])
             return

@@ -26,9 +26,4 @@ KNOWN_ISSUES = {
                "command follows the stop decision. nh_sc announces the last iteration of a codeword that runs to "
                "the floor, the cap or a refused grant, so at the top level this turnaround remains for converged "
                "codewords and forced stops"),
-    "test_reset_held_access": KnownIssue(
-        failure=r"2 check failures, first: cycle \d+: APB write to 0x0024 took 1 wait states, expected none",
-        reason="an APB write whose setup phase falls in reset completes one cycle after internal reset ends, with "
-               "one wait state, where the specification accepts an access in the first cycle after reset and "
-               "gives writes no wait state"),
 }

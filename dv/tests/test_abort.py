@@ -10,7 +10,7 @@ from nh_model.channel import decoder_input
 from nh_model.cut import cut
 
 from tb import regmap as rm
-from tb.agents import Agent, ApbOp, read_int
+from tb.agents import Agent, read_int
 from tb.defs import cwd_field
 from tb.line import D64, FULL_RATE, LANES, QUARTER_RATE
 from tb.regmap import Record
@@ -829,6 +829,9 @@ async def test_reset_midtraffic(dut):
         env.pma.next_frame_start = 0
         env.pma.push = True
         env.pma.hold_word = 6
+        # A frame start in every cycle of reset, the last one included, moves
+        # the frame counter that FRAME_NOW shows if the block takes any of them.
+        env.pma.frame_starts_in_reset = True
         env.sink.stall = 0
         env.sink.ready_prob = 1.0
         after["write"] = env.apb.submit(rm.IRQ_ENABLE, True, enable_after)
@@ -837,6 +840,7 @@ async def test_reset_midtraffic(dut):
 
     await env.reset(during=first_accesses, now=True)
     ready = env.engine.ready_cycle
+    env.pma.frame_starts_in_reset = False
     missing = [stage for stage in RESET_STAGES if stage not in after["stages"]]
     if "cycle" in chosen and missing:
         failures.append(f"stages {missing} were empty when rst_n fell in cycle {after['cycle']}")
@@ -912,16 +916,13 @@ async def test_reset_held_access(dut):
     await env.cycles(env.random.randint(0, 40))
 
     # The write's setup phase falls in reset, and it waits in its access
-    # phase. Writes take no wait state, so pready must rise in the first cycle
-    # after internal reset ends.
+    # phase. The block takes the first cycle after internal reset as its
+    # setup phase, so pready rises one cycle later, after one wait state.
     held = {}
     enable = rm.IRQ_LATE | rm.IRQ_REJECT
 
     def offer_in_reset():
-        write = held["write"] = ApbOp(rm.IRQ_ENABLE, True, enable, expect_err=False)
-        env.apb.op, env.apb.phase = write, "setup"
-        for name, value in (("psel", 1), ("penable", 0), ("pwrite", 1), ("paddr", rm.IRQ_ENABLE), ("pwdata", enable)):
-            env.engine.drive(name, value)
+        held["write"] = env.apb.set_up_now(rm.IRQ_ENABLE, True, enable, expect_err=False)
         held["grant"] = env.post_grant(3, 100, 16, 0, frame=7)
 
     await env.reset(during=offer_in_reset)
@@ -929,9 +930,10 @@ async def test_reset_held_access(dut):
     write, grant = held["write"], held["grant"]
     await write.done.wait()
     failures = []
-    if write.cycle != ready or write.waits or write.err:
+    if write.cut_by_reset or write.cycle != ready + 1 or write.waits != 1 or write.err:
         failures.append(f"APB write held through reset completed in cycle {write.cycle} after {write.waits} wait "
-                        f"states, pslverr {write.err}; internal reset ended in cycle {ready}")
+                        f"states, pslverr {write.err}; internal reset ended in cycle {ready}, so cycle {ready + 1} "
+                        f"with one wait state was expected")
     got = await fw.read(rm.IRQ_ENABLE)
     if got != enable:
         failures.append(f"IRQ_ENABLE reads {got:#x} after the write held through reset, expected {enable:#x}")
@@ -948,6 +950,9 @@ async def test_reset_held_access(dut):
     errors = env.check()
     if grant.cycle < 0:
         failures.append("grant held through reset was never accepted")
+    elif grant.cycle <= env.epoch.sync_cycle:
+        failures.append(f"grant held through reset accepted in cycle {grant.cycle}, the frame counter was loaded "
+                        f"in cycle {env.epoch.sync_cycle}")
     decoded = [rec for rec in env.epoch.records if rec.onu == 3 and not rec.aborted]
     if not decoded:
         failures.append("no decoded record of the grant held through reset")
