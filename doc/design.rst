@@ -831,8 +831,8 @@ another one waits a turn longer.
      - 101.0
      - 102.0
 
-The figures come from ``test_slot_turnaround`` and
-``test_slot_turnaround_decided`` in the decoder unit testbench
+The figures come from ``test_slot_turnaround_figure`` and
+``test_slot_turnaround_decided_figure`` in the decoder unit testbench
 (``make test TESTS=dc_turnaround`` and ``make test
 TESTS=dc_turnaround_decided``) at ``ZMAX=64``. ``ZMAX=16`` and ``ZMAX=256``
 were not run with this timing. The 12-row code spans 16 RAM words at every
