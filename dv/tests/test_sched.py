@@ -252,15 +252,18 @@ async def test_sched_soft_mark(dut):
     check_counts(env, lambda d: at_floor(d) if (d.burst, d.index) not in done else None,
                  failures, "soft mark 1")
 
+    # The first codeword counts in the level from the tenth cycle after the
+    # valid word that follows the lock word, and a read returns two cycles
+    # after the cycle it samples.
     last_word = env.epoch.word_cycle[plan.last_word]
-    first_word = env.epoch.word_cycle[plan.lock // LANES]
+    first_counted = env.epoch.word_cycle[plan.lock // LANES + 1] + 10
     stuck = [d for d in second if not d.converges or d.converges > floor]
     assert len(stuck) >= 3, f"only {len(stuck)} codewords of the long burst fail to converge by the floor"
     late = [d for d in stuck if d.record.cycle >= last_word]
     if late:
         failures.append(f"undecided: {len(late)} codewords finished after the burst's last word "
                         f"(cycle {last_word}), first {late[0].describe()}")
-    levels = watch.between(first_word + 20, last_word)
+    levels = watch.between(first_counted + 2, last_word)
     if not levels or min(levels) < 1:
         failures.append(f"ingest level read {min(levels, default=None)} while the burst was arriving")
     high = await env.fw.read(rm.SC_HIGH_MARK)
