@@ -5,6 +5,7 @@ ZMAX ?= 64
 
 export DESIGN_NAME
 export DESIGN_NICKNAME = $(DESIGN_NAME)_z$(ZMAX)
+export NH_ZMAX = $(ZMAX)
 export PLATFORM = asap7
 
 NH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
