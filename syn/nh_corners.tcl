@@ -30,6 +30,95 @@ foreach corner $::env(CORNERS) {
     "report_checks -path_delay min -scenes $corner -format full_clock_expanded"
 }
 
+# recovery and removal
+# OpenSTA times recovery and removal only while
+# sta_recovery_removal_checks_enabled is set, so the report states it. A
+# design with asynchronous reset pins passes only if every one of them is the
+# endpoint of a timed recovery path.
+set async_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  set out [open $report a]
+  puts $out "\n[string repeat = 74]\nfinish $corner recovery and removal\n[string repeat - 74]"
+  puts $out "recovery removal checks $::sta_recovery_removal_checks_enabled"
+  puts $out "reset port [llength [get_ports -quiet rst_n]]"
+  puts $out "asynchronous pins [llength $async_pins]"
+  foreach {check delay} {recovery max removal min} {
+    set paths {}
+    if { [llength $async_pins] > 0 } {
+      set paths [find_timing_paths -path_delay $delay -scenes $corner -to $async_pins \
+        -group_path_count [llength $async_pins] -endpoint_path_count 1]
+    }
+    set endpoints {}
+    set worst ""
+    foreach path $paths {
+      lappend endpoints [get_full_name [get_property $path endpoint]]
+      set slack [get_property $path slack]
+      if { $worst eq "" || $slack < $worst } {
+        set worst $slack
+      }
+    }
+    puts $out "$check timed pins [llength [lsort -unique $endpoints]]"
+    if { $worst eq "" } {
+      puts $out "$check slack none"
+    } else {
+      puts $out "$check slack [format %.2f $worst]"
+    }
+  }
+  close $out
+  if { [llength $async_pins] > 0 } {
+    report_checks -path_delay max -scenes $corner -to $async_pins -format full_clock_expanded >> $report
+    report_checks -path_delay min -scenes $corner -to $async_pins -format full_clock_expanded >> $report
+  }
+}
+
+# port drive and load
+# The constraints as the flow wrote them are read back with stub commands,
+# and every non-clock input without a driving cell and every output without
+# a load is listed.
+set sdc_copy $::env(OBJECTS_DIR)/6_corners_ports.sdc
+write_sdc -no_timestamp $sdc_copy
+set reader [interp create -safe]
+$reader eval {
+  set driven {}
+  set loaded {}
+  proc get_ports { args } { return [lindex $args end] }
+  proc set_driving_cell { args } { lappend ::driven {*}[lindex $args end] }
+  proc set_load { args } {
+    if { [lindex $args end-1] > 0 } { lappend ::loaded {*}[lindex $args end] }
+  }
+  proc unknown { args } { return "" }
+}
+set file [open $sdc_copy]
+$reader eval [read $file]
+close $file
+set driven [$reader eval { set driven }]
+set loaded [$reader eval { set loaded }]
+interp delete $reader
+
+set undriven {}
+foreach port [all_inputs -no_clocks] {
+  if { [get_full_name $port] ni $driven } {
+    lappend undriven [get_full_name $port]
+  }
+}
+set unloaded {}
+foreach port [all_outputs] {
+  if { [get_full_name $port] ni $loaded } {
+    lappend unloaded [get_full_name $port]
+  }
+}
+set out [open $report a]
+puts $out "\n[string repeat = 74]\nfinish port drive and load\n[string repeat - 74]"
+puts $out "inputs [llength [all_inputs -no_clocks]]\noutputs [llength [all_outputs]]"
+puts $out "undriven inputs [llength $undriven]\nunloaded outputs [llength $unloaded]"
+foreach port $undriven {
+  puts $out "undriven $port"
+}
+foreach port $unloaded {
+  puts $out "unloaded $port"
+}
+close $out
+
 # cells
 # Fill, tap and other physical-only cells are left out of the count, as
 # they are out of the final netlist.

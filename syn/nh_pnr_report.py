@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Print cells, area, macros, slack per corner, router DRC count and unrouted
-nets of each finished layout, and fail on a missing figure or a failed check."""
+"""Print cells, area, macros, setup, hold, recovery and removal slack per
+corner, router DRC count and unrouted nets of each finished layout, and fail
+on a missing figure, a port without drive or load, or a failed check."""
 
 import argparse
 import json
@@ -15,6 +16,7 @@ ROUTE_METRICS = "5_2_route.json"
 ROUTE_DRC_METRIC = "detailedroute__route__drc_errors"
 ROUTE_DRC_REPORT = "5_route_drc.rpt"
 FINISH_METRICS = "6_report.json"
+PORTS_LISTED = 8
 
 
 class ReportError(Exception):
@@ -57,6 +59,25 @@ def figure(body, name, path, kind=int):
     return kind(found.group(1))
 
 
+def reset_timing(body, path, title):
+    """Worst recovery and removal slack, or None for a design without
+    asynchronous reset pins."""
+    if figure(body, "recovery removal checks", path) != 1:
+        raise ReportError(f"{path}: recovery and removal checks are off in '{title}'")
+    pins = figure(body, "asynchronous pins", path)
+    if pins == 0:
+        if figure(body, "reset port", path):
+            raise ReportError(f"{path}: rst_n is a port but no asynchronous pin was found")
+        return None, None
+    slacks = []
+    for check in ("recovery", "removal"):
+        timed = figure(body, f"{check} timed pins", path)
+        if timed != pins:
+            raise ReportError(f"{path}: {check} timed at {timed} of {pins} asynchronous pins")
+        slacks.append(figure(body, f"{check} slack", path, float))
+    return tuple(slacks)
+
+
 def route_drc(logs, reports):
     path = logs / ROUTE_METRICS
     try:
@@ -88,6 +109,17 @@ def module_row(work, design):
         for check, delay in (("setup", "max"), ("hold", "min")):
             title = f"finish {corner} report_checks -path_delay {delay}"
             row[f"{corner} {check}"] = worst_slack(section(found, title, path), corner, title, path)
+        title = f"finish {corner} recovery and removal"
+        row[f"{corner} recovery"], row[f"{corner} removal"] = reset_timing(
+            section(found, title, path), path, title)
+    ports = section(found, "finish port drive and load", path)
+    row["undriven"] = figure(ports, "undriven inputs", path)
+    row["unloaded"] = figure(ports, "unloaded outputs", path)
+    for kind in ("undriven", "unloaded"):
+        listed = re.findall(rf"^{kind} (\S+)$", ports, flags=re.M)
+        if len(listed) != row[kind]:
+            raise ReportError(f"{path}: {len(listed)} {kind} ports listed against {row[kind]}")
+        row[f"{kind} ports"] = listed
     cells = section(found, "finish cells", path)
     row["cells"] = figure(cells, "cells", path)
     row["macros"] = figure(cells, "macros", path)
@@ -105,8 +137,10 @@ def main():
     args = parser.parse_args()
 
     slacks = [f"{corner} {check}" for corner in CORNERS for check in ("setup", "hold")]
+    resets = [f"{corner} {check}" for corner in CORNERS for check in ("recovery", "removal")]
     print(f"{'module':<14} {'cells':>8} {'area um2':>10} {'macros':>6} "
-          + " ".join(f"{title:>9}" for title in slacks) + f" {'DRC':>5} {'unrouted':>8}")
+          + " ".join(f"{title:>9}" for title in slacks + resets)
+          + f" {'DRC':>5} {'unrouted':>8} {'undriven':>8} {'unloaded':>8}")
     failures = []
     for module in args.modules:
         try:
@@ -116,11 +150,20 @@ def main():
             failures.append(f"{module}: missing figure")
             continue
         print(f"{module:<14} {row['cells']:>8} {row['area']:>10.1f} {row['macros']:>6} "
-              + " ".join(f"{row[title]:>9.1f}" for title in slacks)
-              + f" {row['drc']:>5} {row['unrouted']:>8}")
-        failures += [f"{module}: {title} slack {row[title]:.1f} ps" for title in slacks if row[title] < 0]
+              + " ".join(f"{'-' if row[title] is None else format(row[title], '.1f'):>9}"
+                         for title in slacks + resets)
+              + f" {row['drc']:>5} {row['unrouted']:>8} {row['undriven']:>8} {row['unloaded']:>8}")
+        failures += [f"{module}: {title} slack {row[title]:.1f} ps" for title in slacks + resets
+                     if row[title] is not None and row[title] < 0]
         failures += [f"{module}: {row[key]} {name}" for key, name in
-                     (("drc", "router DRC violations"), ("unrouted", "unrouted nets")) if row[key]]
+                     (("drc", "router DRC violations"), ("unrouted", "unrouted nets"),
+                      ("undriven", "inputs without a driving cell"),
+                      ("unloaded", "outputs without a load")) if row[key]]
+        for kind in ("undriven", "unloaded"):
+            for port in row[f"{kind} ports"][:PORTS_LISTED]:
+                print(f"  {kind} {port}")
+            if row[kind] > PORTS_LISTED:
+                print(f"  {row[kind] - PORTS_LISTED} more {kind} ports in the corner report")
 
     for failure in failures:
         print(f"fail: {failure}")
