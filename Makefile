@@ -211,7 +211,7 @@ SYN_IG_PARTS := nh_ig_place nh_ig_write nh_ig_open nh_ig_rd
 SYN_UNITS := nh_co nh_gs nh_ro nh_rg nh_ct nh_sc
 SYN_WORK := $(abspath $(BUILD)/syn)
 SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(1) ZMAX=$(2)
+  WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(1) ZMAX=$(2) $(SYN_FLOW_ARGS)
 SYN_STA_LIMIT ?= 2h
 SYN_CORNERS := WC BC
 # Steps are joined by +, because the flow splits a variable with a space.
@@ -237,7 +237,7 @@ syn_stale = test $(1) -nt $(call syn_netlist,$(2),$(3)) ||
 syn_models = $(foreach box,$(1),$(call SYN_MODEL,$(box),$(2)) $(subst _WC.lib,_BC.lib,$(call SYN_MODEL,$(box),$(2))))
 syn_stale_over = $(foreach file,$(call syn_netlist,$(2),$(3)) $(call syn_models,$(4),$(3)),test $(1) -nt $(file) &&) true ||
 
-.PHONY: test-co test-dc test-sc test-rg accuracy delineation mutants synth synth-units syn-flow-home
+.PHONY: test-co test-dc test-sc test-rg accuracy delineation mutants synth synth-units syn-flow-home syn-reset
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -297,6 +297,21 @@ synth-units:
 	  syn-nh_ig-$(SYN_UNIT_ZMAX); status=$$?; \
 	$(PYTHON) syn/nh_report.py $(call SYN_REPORTS,$(SYN_DC_PARTS) $(SYN_UNITS) \
 	  nh_ig $(SYN_IG_PARTS),$(SYN_UNIT_ZMAX)) && exit $$status
+
+# reset release
+# syn-reset times recovery and removal from the reset synchronizer to the
+# release register of every unit at both corners. Those paths lie inside
+# nh_top, so it is synthesized at ZMAX=64 with its units as black boxes that
+# timing links as empty cells, without their models.
+RESET_WORK := $(abspath $(BUILD)/syn-reset)
+RESET_UNITS := $(patsubst nh_%,%,$(SYN_UNITS) nh_ig nh_dc)
+
+syn-reset: SYN_FLOW_ARGS = WORK_HOME=$(RESET_WORK) NH_BOX_MODELS=0
+syn-reset: syn-flow-home
+	$(call SYN_FLOW,nh_top,$(SYN_UNIT_ZMAX)) $(RESET_WORK)/results/asap7/nh_top_z$(SYN_UNIT_ZMAX)/base/1_2_yosys.v
+	$(call SYN_STA,nh_top,$(SYN_UNIT_ZMAX),report)
+	$(PYTHON) syn/nh_report.py --release $(RESET_UNITS) -- \
+	  $(RESET_WORK)/reports/asap7/nh_top_z$(SYN_UNIT_ZMAX)/base
 
 # layout
 # make pnr takes every distinct module through the whole flow at ZMAX=64, one

@@ -78,8 +78,12 @@ else ifeq ($(DESIGN_NAME),nh_top)
   NH_BLACKBOXES := $(NH_TOP_UNITS)
 endif
 
+# NH_BOX_MODELS=0 leaves the models out, and timing then links the black
+# boxes as empty cells.
+NH_BOX_MODELS ?= 1
 export NH_MODEL_DIR = $(WORK_HOME)/models
-nh_models = $(foreach unit,$(NH_BLACKBOXES),$(NH_MODEL_DIR)/$(unit)_z$(ZMAX)_$(1).lib)
+nh_models = $(if $(filter 0,$(NH_BOX_MODELS)),,$(foreach unit,$(NH_BLACKBOXES), \
+    $(NH_MODEL_DIR)/$(unit)_z$(ZMAX)_$(1).lib))
 
 export SYNTH_BLACKBOXES = $(NH_BLACKBOXES)
 export ADDITIONAL_LIBS = $(NH_MACRO_LIBS)

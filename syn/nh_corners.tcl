@@ -33,15 +33,43 @@ foreach corner $::env(CORNERS) {
 # recovery and removal
 # OpenSTA times recovery and removal only while
 # sta_recovery_removal_checks_enabled is set, so the report states it. A
-# design with asynchronous reset pins passes only if every one of them is the
-# endpoint of a timed recovery path.
-set async_pins [all_registers -async_pins]
+# design with asynchronous reset pins passes only if every one of them that is
+# not tied off is the endpoint of a timed recovery and removal path.
+# A set or reset pin tied off by a tie cell starts no path and is left out
+proc tied_pin { pin } {
+  set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
+  if { [llength $drivers] == 0 } {
+    return 0
+  }
+  foreach driver $drivers {
+    if { ![string match TIE* [get_property [get_cells -of_objects $driver] ref_name]] } {
+      return 0
+    }
+  }
+  return 1
+}
+
+proc reset_pins {} {
+  set pins {}
+  set tied 0
+  foreach pin [all_registers -async_pins] {
+    if { [tied_pin $pin] } {
+      incr tied
+    } else {
+      lappend pins $pin
+    }
+  }
+  list $pins $tied
+}
+
+lassign [reset_pins] async_pins tied
 foreach corner $::env(CORNERS) {
   set out [open $report a]
   puts $out "\n[string repeat = 74]\nfinish $corner recovery and removal\n[string repeat - 74]"
   puts $out "recovery removal checks $::sta_recovery_removal_checks_enabled"
   puts $out "reset port [llength [get_ports -quiet rst_n]]"
   puts $out "asynchronous pins [llength $async_pins]"
+  puts $out "tied asynchronous pins $tied"
   foreach {check delay} {recovery max removal min} {
     set paths {}
     if { [llength $async_pins] > 0 } {

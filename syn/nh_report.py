@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Print cell, flop and macro counts, setup and hold slack per corner and run times
-from the flow's synthesis reports."""
+from the flow's synthesis reports, or with --release the recovery and removal
+slack of each reset release register of nh_top."""
 
 import argparse
 import re
@@ -157,12 +158,62 @@ def subtree(rows, counts, design, key):
                                    for child, count in rows[design]["boxes"].items())
 
 
+def release_timing(directory, units):
+    # Every unit named must have its release register, and each register a
+    # timed recovery and removal path with no negative slack at both corners.
+    failures = []
+    for corner in CORNERS:
+        path = directory / TIMING[corner]
+        sections = timing_sections(read(path))
+        found = re.search(r"^Corner: (\S+)", section(sections, "Post synthesis corner", path),
+                          flags=re.M)
+        if not found or found.group(1) != corner:
+            raise ReportError(f"{path}: report is not of corner {corner}")
+        body = section(sections, "Post synthesis recovery and removal", path)
+        checks = re.search(r"^recovery removal checks (\d+)$", body, flags=re.M)
+        if not checks or checks.group(1) != "1":
+            raise ReportError(f"{path}: recovery and removal checks are off")
+        worst = {check: re.search(rf"^{check} slack (\S+)$", body, flags=re.M)
+                 for check in ("recovery", "removal")}
+        if None in worst.values():
+            raise ReportError(f"{path}: no worst recovery or removal slack")
+        print(f"{corner} every asynchronous pin{'':<27} recovery {worst['recovery'].group(1):>8} "
+              f"removal {worst['removal'].group(1):>8}")
+        lines = re.findall(r"^release (\S+) recovery (\S+) removal (\S+)$", body, flags=re.M)
+        if len(lines) != len(re.findall(r"^release ", body, flags=re.M)):
+            raise ReportError(f"{path}: unparsed release register line")
+        for unit in units:
+            if not any(pin.startswith(f"u_rst_release_{unit}") for pin, _, _ in lines):
+                failures.append(f"{corner}: no release register of {unit}")
+        for pin, recovery, removal in lines:
+            print(f"{corner} {pin:<48} recovery {recovery:>8} removal {removal:>8}")
+            for check, slack in (("recovery", recovery), ("removal", removal)):
+                if slack == "untimed":
+                    failures.append(f"{corner}: {pin} {check} untimed")
+                elif float(slack) < 0:
+                    failures.append(f"{corner}: {pin} {check} slack {slack} ps")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", nargs="+", type=Path,
                         help="flow report directory of one design, named DESIGN_zZMAX")
     parser.add_argument("--top", help="design whose black boxes give the instance counts")
+    parser.add_argument("--release", nargs="+", metavar="UNIT",
+                        help="check the release register of each unit in the one report directory")
     args = parser.parse_args()
+
+    if args.release:
+        if len(args.reports) != 1:
+            parser.error("--release takes one report directory")
+        try:
+            failures = release_timing(args.reports[0], args.release)
+        except ReportError as error:
+            failures = [str(error)]
+        for failure in failures:
+            print(f"fail: {failure}")
+        return 1 if failures else 0
 
     names = {directory: directory.parent.name.rsplit("_z", 1)[0] for directory in args.reports}
     designs = set(names.values())

@@ -35,10 +35,10 @@ read_verilog $::env(OBJECTS_DIR)/1_3_sta.v
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
-# The reset net from the synchronizer at nh_top stays unbuffered until
-# placement, so its recovery and removal checks are left to the layout flow,
-# as the reset port is in a unit run.
-set sta_recovery_removal_checks_enabled 0
+# The reset ports are false-pathed (syn/nh_top.sdc), so recovery and removal
+# time only the paths inside a design, which at nh_top run from the
+# synchronizer to the release registers.
+set sta_recovery_removal_checks_enabled 1
 
 # report in the sections and order of the flow's post-synthesis report
 proc report_section { file title command } {
@@ -46,6 +46,85 @@ proc report_section { file title command } {
   puts $out "\n[string repeat = 74]\n$title\n[string repeat - 74]"
   close $out
   uplevel #0 "$command >> $file"
+}
+
+# Worst recovery and removal slack over the asynchronous pins, and the two
+# slacks of each release register, which a pin without a timed path reports
+# as untimed.
+# A set or reset pin tied off by a tie cell starts no path and is left out
+proc tied_pin { pin } {
+  set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
+  if { [llength $drivers] == 0 } {
+    return 0
+  }
+  foreach driver $drivers {
+    if { ![string match TIE* [get_property [get_cells -of_objects $driver] ref_name]] } {
+      return 0
+    }
+  }
+  return 1
+}
+
+proc reset_pins {} {
+  set pins {}
+  set tied 0
+  foreach pin [all_registers -async_pins] {
+    if { [tied_pin $pin] } {
+      incr tied
+    } else {
+      lappend pins $pin
+    }
+  }
+  list $pins $tied
+}
+
+proc reset_slack { pins delay } {
+  set paths [find_timing_paths -path_delay $delay -to $pins -group_path_count [llength $pins] \
+    -endpoint_path_count 1]
+  set worst ""
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if { $worst eq "" || $slack < $worst } {
+      set worst $slack
+    }
+  }
+  list [llength $paths] $worst
+}
+
+proc reset_timing { out } {
+  lassign [reset_pins] async_pins tied
+  puts $out "recovery removal checks $::sta_recovery_removal_checks_enabled"
+  puts $out "asynchronous pins [llength $async_pins]"
+  puts $out "tied asynchronous pins $tied"
+  foreach {check delay} {recovery max removal min} {
+    set timed 0
+    set worst ""
+    if { [llength $async_pins] > 0 } {
+      lassign [reset_slack $async_pins $delay] timed worst
+    }
+    puts $out "$check timed pins $timed"
+    if { $worst eq "" } {
+      puts $out "$check slack none"
+    } else {
+      puts $out "$check slack [format %.2f $worst]"
+    }
+  }
+  foreach pin $async_pins {
+    set name [get_full_name $pin]
+    if { ![string match u_rst_release_* $name] } {
+      continue
+    }
+    set line "release $name"
+    foreach {check delay} {recovery max removal min} {
+      lassign [reset_slack $pin $delay] timed worst
+      if { $timed > 0 } {
+        append line " $check [format %.2f $worst]"
+      } else {
+        append line " $check untimed"
+      }
+    }
+    puts $out $line
+  }
 }
 
 # The worst path from each black box into each, at setup and hold, is added
@@ -89,6 +168,10 @@ if { "report" in $steps } {
     "report_checks -path_delay max -fields {slew cap input net fanout} -format full_clock_expanded"
   report_section $report "Post synthesis worst endpoints -format end" \
     "report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end"
+  set out [open $report a]
+  puts $out "\n[string repeat = 74]\nPost synthesis recovery and removal\n[string repeat - 74]"
+  reset_timing $out
+  close $out
   report_section $report "Post synthesis report_checks -unconstrained" \
     "report_checks -unconstrained -fields {slew cap input net fanout} -format full_clock_expanded"
   if { "boxes" in $steps } {
