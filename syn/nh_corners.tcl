@@ -114,6 +114,20 @@ $reader eval {
   proc set_load { args } {
     if { [lindex $args end-1] > 0 } { lappend ::loaded {*}[lindex $args end] }
   }
+  set output_min {}
+  set input_min {}
+  set hold_uncertainty {}
+  proc delay { args } {
+    if { "-min" in $args || "-max" ni $args } { return [lindex $args 0] }
+    return ""
+  }
+  proc set_output_delay { args } { lappend ::output_min [delay {*}$args] }
+  proc set_input_delay { args } { lappend ::input_min [delay {*}$args] }
+  proc set_clock_uncertainty { args } {
+    if { "-setup" ni $args } {
+      lappend ::hold_uncertainty [lsearch -inline -regexp $args {^[0-9.]+$}]
+    }
+  }
   proc unknown { args } { return "" }
 }
 set file [open $sdc_copy]
@@ -121,6 +135,9 @@ $reader eval [read $file]
 close $file
 set driven [$reader eval { set driven }]
 set loaded [$reader eval { set loaded }]
+set output_min [lsort -real [lsearch -all -inline -not [$reader eval { set output_min }] {}]]
+set input_min [lsort -real [lsearch -all -inline -not [$reader eval { set input_min }] {}]]
+set hold_uncertainty [lsort -real [$reader eval { set hold_uncertainty }]]
 interp delete $reader
 
 set undriven {}
@@ -139,6 +156,16 @@ set out [open $report a]
 puts $out "\n[string repeat = 74]\nfinish port drive and load\n[string repeat - 74]"
 puts $out "inputs [llength [all_inputs -no_clocks]]\noutputs [llength [all_outputs]]"
 puts $out "undriven inputs [llength $undriven]\nunloaded outputs [llength $unloaded]"
+
+# An output must hold at least as long after the clock as the longest hold
+# that an input is credited with. Its hold lasts the smallest hold
+# uncertainty less the largest minimum output delay.
+if { [llength $output_min] && [llength $input_min] && [llength $hold_uncertainty] } {
+  puts $out "output hold [format %.2f [expr {[lindex $hold_uncertainty 0] - [lindex $output_min end]}]]"
+  puts $out "input hold credit [format %.2f [lindex $input_min end]]"
+} else {
+  puts $out "output hold none"
+}
 foreach port $undriven {
   puts $out "undriven $port"
 }

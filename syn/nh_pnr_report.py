@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Print cells, area, macros, setup, hold, recovery and removal slack per
 corner, router DRC count and unrouted nets of each finished layout, and fail
-on a missing figure, a port without drive or load, or a failed check."""
+on a missing figure, a port without drive or load, an output that holds for
+less than the inputs' hold credit, or a failed check."""
 
 import argparse
 import json
@@ -56,7 +57,10 @@ def figure(body, name, path, kind=int):
     found = re.search(rf"^{name} (\S+)", body, flags=re.M)
     if not found:
         raise ReportError(f"{path}: no figure '{name}'")
-    return kind(found.group(1))
+    try:
+        return kind(found.group(1))
+    except ValueError as error:
+        raise ReportError(f"{path}: figure '{name}': {error}") from error
 
 
 def reset_timing(body, path, title):
@@ -115,6 +119,8 @@ def module_row(work, design):
     ports = section(found, "finish port drive and load", path)
     row["undriven"] = figure(ports, "undriven inputs", path)
     row["unloaded"] = figure(ports, "unloaded outputs", path)
+    row["output hold"] = figure(ports, "output hold", path, float)
+    row["input hold"] = figure(ports, "input hold credit", path, float)
     for kind in ("undriven", "unloaded"):
         listed = re.findall(rf"^{kind} (\S+)$", ports, flags=re.M)
         if len(listed) != row[kind]:
@@ -159,6 +165,9 @@ def main():
                      (("drc", "router DRC violations"), ("unrouted", "unrouted nets"),
                       ("undriven", "inputs without a driving cell"),
                       ("unloaded", "outputs without a load")) if row[key]]
+        if row["output hold"] < row["input hold"]:
+            failures.append(f"{module}: outputs hold {row['output hold']:.1f} ps after the clock, "
+                            f"inputs are credited with {row['input hold']:.1f} ps")
         for kind in ("undriven", "unloaded"):
             for port in row[f"{kind} ports"][:PORTS_LISTED]:
                 print(f"  {kind} {port}")
