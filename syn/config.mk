@@ -86,6 +86,13 @@ nh_models = $(if $(filter 0,$(NH_BOX_MODELS)),,$(foreach unit,$(NH_BLACKBOXES), 
     $(NH_MODEL_DIR)/$(unit)_z$(ZMAX)_$(1).lib))
 
 export SYNTH_BLACKBOXES = $(NH_BLACKBOXES)
+
+# The release registers of nh_top are identical flops, which synthesis would
+# merge into one, so each instance of their wrapper keeps its hierarchy.
+ifneq ($(and $(filter nh_top,$(DESIGN_NAME)),$(wildcard $(NH_RTL)/common/nh_rst_release.v)),)
+  export SYNTH_KEEP_MODULES = $(foreach unit,$(patsubst nh_%,%,$(NH_TOP_UNITS)) top, \
+      nh_rst_release$$nh_top.u_rst_release_$(unit))
+endif
 export ADDITIONAL_LIBS = $(NH_MACRO_LIBS)
 
 # synthesis

@@ -158,9 +158,24 @@ def subtree(rows, counts, design, key):
                                    for child, count in rows[design]["boxes"].items())
 
 
+RELEASE = re.compile(r"^release (\S+) setup (\S+) hold (\S+) recovery (\S+) removal (\S+) "
+                     r"arrival_max (\S+) arrival_min (\S+)$", re.M)
+
+
+def slack_value(text, path):
+    if text == "none":
+        return None
+    try:
+        return float(text)
+    except ValueError as error:
+        raise ReportError(f"{path}: unparsed slack '{text}'") from error
+
+
 def release_timing(directory, units):
-    # Every unit named must have its release register, and each register a
-    # timed recovery and removal path with no negative slack at both corners.
+    # Each named unit and nh_top's own flops (top) need a release register
+    # whose data path from the synchronizer is timed. The register of top
+    # must reach its flops with timed recovery and removal, and a unit's must
+    # reach the unit's rst_n within the budget of the unit's own run.
     failures = []
     for corner in CORNERS:
         path = directory / TIMING[corner]
@@ -173,25 +188,43 @@ def release_timing(directory, units):
         checks = re.search(r"^recovery removal checks (\d+)$", body, flags=re.M)
         if not checks or checks.group(1) != "1":
             raise ReportError(f"{path}: recovery and removal checks are off")
-        worst = {check: re.search(rf"^{check} slack (\S+)$", body, flags=re.M)
-                 for check in ("recovery", "removal")}
-        if None in worst.values():
-            raise ReportError(f"{path}: no worst recovery or removal slack")
-        print(f"{corner} every asynchronous pin{'':<27} recovery {worst['recovery'].group(1):>8} "
-              f"removal {worst['removal'].group(1):>8}")
-        lines = re.findall(r"^release (\S+) recovery (\S+) removal (\S+)$", body, flags=re.M)
+        budget = re.search(r"^unit budget max (\S+) min (\S+)$", body, flags=re.M)
+        lines = RELEASE.findall(body)
+        if not budget or not lines:
+            raise ReportError(f"{path}: no release registers")
         if len(lines) != len(re.findall(r"^release ", body, flags=re.M)):
             raise ReportError(f"{path}: unparsed release register line")
-        for unit in units:
-            if not any(pin.startswith(f"u_rst_release_{unit}") for pin, _, _ in lines):
-                failures.append(f"{corner}: no release register of {unit}")
-        for pin, recovery, removal in lines:
-            print(f"{corner} {pin:<48} recovery {recovery:>8} removal {removal:>8}")
-            for check, slack in (("recovery", recovery), ("removal", removal)):
-                if slack == "untimed":
-                    failures.append(f"{corner}: {pin} {check} untimed")
-                elif float(slack) < 0:
-                    failures.append(f"{corner}: {pin} {check} slack {slack} ps")
+        budget_max, budget_min = float(budget.group(1)), float(budget.group(2))
+
+        found_units = [line[0] for line in lines]
+        for unit in list(units) + ["top"]:
+            if found_units.count(unit) != 1:
+                failures.append(f"{corner}: {found_units.count(unit)} release registers of {unit}")
+        for unit, *figures in lines:
+            setup, hold, recovery, removal, late, early = (slack_value(text, path) for text in figures)
+            print(f"{corner} {unit:<4} setup {figures[0]:>8} hold {figures[1]:>8} "
+                  f"recovery {figures[2]:>8} removal {figures[3]:>8} "
+                  f"arrival {figures[4]:>7} / {figures[5]:>7}")
+            checked = [("setup", setup), ("hold", hold)]
+            if unit == "top":
+                checked += [("recovery", recovery), ("removal", removal)]
+            else:
+                if late is None or early is None:
+                    failures.append(f"{corner}: release of {unit} does not reach u_{unit}/rst_n")
+                else:
+                    if late > budget_max:
+                        failures.append(f"{corner}: u_{unit}/rst_n arrives at {late} ps, "
+                                        f"past the budget of {budget_max} ps")
+                    if early < budget_min:
+                        failures.append(f"{corner}: u_{unit}/rst_n arrives at {early} ps, "
+                                        f"before the hold budget of {budget_min} ps")
+            for check, slack in checked:
+                if slack is None:
+                    failures.append(f"{corner}: release of {unit} {check} untimed")
+                elif slack < 0:
+                    failures.append(f"{corner}: release of {unit} {check} slack {slack} ps")
+            if unit != "top" and None not in (recovery, removal) and min(recovery, removal) < 0:
+                failures.append(f"{corner}: release of {unit} recovery or removal slack negative")
     return failures
 
 

@@ -36,8 +36,8 @@ link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
 # The reset ports are false-pathed (syn/nh_top.sdc), so recovery and removal
-# time only the paths inside a design, which at nh_top run from the
-# synchronizer to the release registers.
+# time only the paths inside a design, at nh_top those from the release
+# register of its own flops.
 set sta_recovery_removal_checks_enabled 1
 
 # report in the sections and order of the flow's post-synthesis report
@@ -48,10 +48,8 @@ proc report_section { file title command } {
   uplevel #0 "$command >> $file"
 }
 
-# Worst recovery and removal slack over the asynchronous pins, and the two
-# slacks of each release register, which a pin without a timed path reports
-# as untimed.
-# A set or reset pin tied off by a tie cell starts no path and is left out
+# recovery and removal
+# Pins tied off by a tie cell start no path and are counted apart.
 proc tied_pin { pin } {
   set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
   if { [llength $drivers] == 0 } {
@@ -78,19 +76,35 @@ proc reset_pins {} {
   list $pins $tied
 }
 
-proc reset_slack { pins delay } {
-  set paths [find_timing_paths -path_delay $delay -to $pins -group_path_count [llength $pins] \
-    -endpoint_path_count 1]
-  set worst ""
+# the number of endpoints reached and the worst slack, or none
+proc worst_slack { delay args } {
+  set paths [find_timing_paths -path_delay $delay -group_path_count 100000 -endpoint_path_count 1 {*}$args]
+  set worst none
   foreach path $paths {
     set slack [get_property $path slack]
-    if { $worst eq "" || $slack < $worst } {
+    if { $worst eq "none" || $slack < $worst } {
       set worst $slack
     }
+  }
+  if { $worst ne "none" } {
+    set worst [format %.2f $worst]
   }
   list [llength $paths] $worst
 }
 
+proc arrival { pin delay } {
+  set path [lindex [find_timing_paths -unconstrained -path_delay $delay -to $pin] 0]
+  if { $path eq "" } {
+    return none
+  }
+  format %.2f [get_property [lindex [get_property $path points] end] arrival]
+}
+
+# The release registers of nh_top (u_rst_release_<unit>) take the
+# synchronizer's output as data, so their setup and hold are given, and
+# recovery and removal of the flops each one resets in this netlist. A unit's
+# register drives the unit's rst_n, whose arrival is given against the port
+# budget that the unit's own run assumes.
 proc reset_timing { out } {
   lassign [reset_pins] async_pins tied
   puts $out "recovery removal checks $::sta_recovery_removal_checks_enabled"
@@ -98,30 +112,47 @@ proc reset_timing { out } {
   puts $out "tied asynchronous pins $tied"
   foreach {check delay} {recovery max removal min} {
     set timed 0
-    set worst ""
+    set worst none
     if { [llength $async_pins] > 0 } {
-      lassign [reset_slack $async_pins $delay] timed worst
+      lassign [worst_slack $delay -to $async_pins] timed worst
     }
     puts $out "$check timed pins $timed"
-    if { $worst eq "" } {
-      puts $out "$check slack none"
-    } else {
-      puts $out "$check slack [format %.2f $worst]"
+    puts $out "$check slack $worst"
+  }
+
+  set releases {}
+  foreach register [all_registers -cells] {
+    if { [string match u_rst_release_* [get_full_name $register]] } {
+      lappend releases [get_full_name $register]
     }
   }
-  foreach pin $async_pins {
-    set name [get_full_name $pin]
-    if { ![string match u_rst_release_* $name] } {
-      continue
-    }
-    set line "release $name"
-    foreach {check delay} {recovery max removal min} {
-      lassign [reset_slack $pin $delay] timed worst
-      if { $timed > 0 } {
-        append line " $check [format %.2f $worst]"
-      } else {
-        append line " $check untimed"
+  set releases [lsort $releases]
+  if { [llength $releases] > 0 } {
+    puts $out "unit budget max [format %.2f $::io_max] min [format %.2f $::io_min]"
+  }
+  foreach name $releases {
+    regexp {^u_rst_release_([a-z]+)/} $name -> unit
+    set register [get_cells $name]
+    set line "release $unit"
+    set data {}
+    foreach pin [all_registers -data_pins] {
+      if { [string match $name/* [get_full_name $pin]] } {
+        lappend data $pin
       }
+    }
+    foreach {check delay} {setup max hold min} {
+      append line " $check [lindex [worst_slack $delay -to $data] 1]"
+    }
+    foreach {check delay} {recovery max removal min} {
+      set worst none
+      if { [llength $async_pins] > 0 } {
+        set worst [lindex [worst_slack $delay -from $register -to $async_pins] 1]
+      }
+      append line " $check $worst"
+    }
+    set port [get_pins -quiet u_$unit/rst_n]
+    foreach delay {max min} {
+      append line " arrival_$delay [expr {[llength $port] ? [arrival $port $delay] : "none"}]"
     }
     puts $out $line
   }

@@ -64,13 +64,15 @@ if {[dict exists $broadcast $::env(DESIGN_NAME)]} {
   }
 }
 
-# rst_n asserts and releases asynchronously. At nh_top it reaches only the
-# two-flop synchronizer, which resolves the release, so its port is false-pathed
-# there and the synchronizer's paths to the release registers are timed. In a
-# unit or decoder run the port stands for a release register's output, a net
-# that stays unbuffered until placement, so synthesis does not time it and the
-# black-box models carry no arcs on it. Layout (NH_LAYOUT) buffers the net and
-# times its recovery and removal against the port's input delay.
+# rst_n asserts and releases asynchronously. At nh_top it reaches the two-flop
+# synchronizer, which resolves the release, and the release registers, whose
+# data input the synchronizer still holds low when rst_n releases them, so
+# neither release is timed against the port. The synchronizer's paths into
+# the release registers are timed as data. In a unit or decoder run the port
+# stands for a release register's output, a net that stays unbuffered until
+# placement, so synthesis does not time it and the black-box models carry no
+# arcs on it. Layout (NH_LAYOUT) buffers the net and times its recovery and
+# removal against the port's input delay.
 set reset_port [get_ports -quiet rst_n]
 if {[llength $reset_port] > 0 && ![info exists ::env(NH_LAYOUT)]} {
   set_false_path -from $reset_port
