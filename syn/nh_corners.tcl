@@ -1,5 +1,5 @@
-# Worst setup and hold path at each corner, cell counts and the nets left
-# unrouted, of a finished layout
+# Worst setup, hold, recovery and removal at each corner, port drive and load,
+# cell counts and the nets left unrouted, of a finished layout
 
 # The flow's final report times every corner in one run and gives only the
 # worst slack over all of them, so each corner is reported here on its own.
@@ -31,11 +31,9 @@ foreach corner $::env(CORNERS) {
 }
 
 # recovery and removal
-# OpenSTA times recovery and removal only while
-# sta_recovery_removal_checks_enabled is set, so the report states it. A
-# design with asynchronous reset pins passes only if every one of them that is
-# not tied off is the endpoint of a timed recovery and removal path.
-# A set or reset pin tied off by a tie cell starts no path and is left out
+# OpenSTA times these only while sta_recovery_removal_checks_enabled is set,
+# so the report states it. Every asynchronous pin that no tie cell holds must
+# be the endpoint of a timed recovery and removal path.
 proc tied_pin { pin } {
   set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
   if { [llength $drivers] == 0 } {
