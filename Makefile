@@ -299,10 +299,12 @@ synth-units:
 	  nh_ig $(SYN_IG_PARTS),$(SYN_UNIT_ZMAX)) && exit $$status
 
 # reset release
-# syn-reset times recovery and removal from the reset synchronizer to the
-# release register of every unit at both corners. Those paths lie inside
-# nh_top, so it is synthesized at ZMAX=64 with its units as black boxes that
-# timing links as empty cells, without their models.
+# syn-reset times the reset release of nh_top at both corners: the path from
+# the synchronizer into every release register, recovery and removal of the
+# flops that nh_top's own register clears, and each unit register's arrival
+# at the unit's rst_n against the port budget of the unit's own run. Those
+# paths lie inside nh_top, so it is synthesized at ZMAX=64 with its units as
+# black boxes that timing links as empty cells, without their models.
 RESET_WORK := $(abspath $(BUILD)/syn-reset)
 RESET_UNITS := $(patsubst nh_%,%,$(SYN_UNITS) nh_ig nh_dc)
 
