@@ -5,6 +5,7 @@ ZMAX ?= 64
 
 export DESIGN_NAME
 export DESIGN_NICKNAME = $(DESIGN_NAME)_z$(ZMAX)
+export NH_ZMAX = $(ZMAX)
 export PLATFORM = asap7
 
 NH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -77,10 +78,21 @@ else ifeq ($(DESIGN_NAME),nh_top)
   NH_BLACKBOXES := $(NH_TOP_UNITS)
 endif
 
+# NH_BOX_MODELS=0 leaves the models out, and timing then links the black
+# boxes as empty cells.
+NH_BOX_MODELS ?= 1
 export NH_MODEL_DIR = $(WORK_HOME)/models
-nh_models = $(foreach unit,$(NH_BLACKBOXES),$(NH_MODEL_DIR)/$(unit)_z$(ZMAX)_$(1).lib)
+nh_models = $(if $(filter 0,$(NH_BOX_MODELS)),,$(foreach unit,$(NH_BLACKBOXES), \
+    $(NH_MODEL_DIR)/$(unit)_z$(ZMAX)_$(1).lib))
 
 export SYNTH_BLACKBOXES = $(NH_BLACKBOXES)
+
+# The release registers of nh_top are identical flops, which synthesis would
+# merge into one, so each instance of their wrapper keeps its hierarchy.
+ifneq ($(and $(filter nh_top,$(DESIGN_NAME)),$(wildcard $(NH_RTL)/common/nh_rst_release.v)),)
+  export SYNTH_KEEP_MODULES = $(foreach unit,$(patsubst nh_%,%,$(NH_TOP_UNITS)) top, \
+      nh_rst_release$$nh_top.u_rst_release_$(unit))
+endif
 export ADDITIONAL_LIBS = $(NH_MACRO_LIBS)
 
 # synthesis

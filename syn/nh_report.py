@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Print cell, flop and macro counts, setup and hold slack per corner and run times
-from the flow's synthesis reports."""
+from the flow's synthesis reports, or with --release the recovery and removal
+slack of each reset release register of nh_top."""
 
 import argparse
 import re
@@ -157,12 +158,95 @@ def subtree(rows, counts, design, key):
                                    for child, count in rows[design]["boxes"].items())
 
 
+RELEASE = re.compile(r"^release (\S+) setup (\S+) hold (\S+) recovery (\S+) removal (\S+) "
+                     r"arrival_max (\S+) arrival_min (\S+)$", re.M)
+
+
+def slack_value(text, path):
+    if text == "none":
+        return None
+    try:
+        return float(text)
+    except ValueError as error:
+        raise ReportError(f"{path}: unparsed slack '{text}'") from error
+
+
+def release_timing(directory, units):
+    # Each named unit and nh_top's own flops (top) need a release register
+    # whose data path from the synchronizer is timed. The register of top
+    # must reach its flops with timed recovery and removal, and a unit's must
+    # reach the unit's rst_n within the budget of the unit's own run.
+    failures = []
+    for corner in CORNERS:
+        path = directory / TIMING[corner]
+        sections = timing_sections(read(path))
+        found = re.search(r"^Corner: (\S+)", section(sections, "Post synthesis corner", path),
+                          flags=re.M)
+        if not found or found.group(1) != corner:
+            raise ReportError(f"{path}: report is not of corner {corner}")
+        body = section(sections, "Post synthesis recovery and removal", path)
+        checks = re.search(r"^recovery removal checks (\d+)$", body, flags=re.M)
+        if not checks or checks.group(1) != "1":
+            raise ReportError(f"{path}: recovery and removal checks are off")
+        budget = re.search(r"^unit budget max (\S+) min (\S+)$", body, flags=re.M)
+        lines = RELEASE.findall(body)
+        if not budget or not lines:
+            raise ReportError(f"{path}: no release registers")
+        if len(lines) != len(re.findall(r"^release ", body, flags=re.M)):
+            raise ReportError(f"{path}: unparsed release register line")
+        budget_max, budget_min = float(budget.group(1)), float(budget.group(2))
+
+        found_units = [line[0] for line in lines]
+        for unit in list(units) + ["top"]:
+            if found_units.count(unit) != 1:
+                failures.append(f"{corner}: {found_units.count(unit)} release registers of {unit}")
+        for unit, *figures in lines:
+            setup, hold, recovery, removal, late, early = (slack_value(text, path) for text in figures)
+            print(f"{corner} {unit:<4} setup {figures[0]:>8} hold {figures[1]:>8} "
+                  f"recovery {figures[2]:>8} removal {figures[3]:>8} "
+                  f"arrival {figures[4]:>7} / {figures[5]:>7}")
+            checked = [("setup", setup), ("hold", hold)]
+            if unit == "top":
+                checked += [("recovery", recovery), ("removal", removal)]
+            else:
+                if late is None or early is None:
+                    failures.append(f"{corner}: release of {unit} does not reach u_{unit}/rst_n")
+                else:
+                    if late > budget_max:
+                        failures.append(f"{corner}: u_{unit}/rst_n arrives at {late} ps, "
+                                        f"past the budget of {budget_max} ps")
+                    if early < budget_min:
+                        failures.append(f"{corner}: u_{unit}/rst_n arrives at {early} ps, "
+                                        f"before the hold budget of {budget_min} ps")
+            for check, slack in checked:
+                if slack is None:
+                    failures.append(f"{corner}: release of {unit} {check} untimed")
+                elif slack < 0:
+                    failures.append(f"{corner}: release of {unit} {check} slack {slack} ps")
+            if unit != "top" and None not in (recovery, removal) and min(recovery, removal) < 0:
+                failures.append(f"{corner}: release of {unit} recovery or removal slack negative")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", nargs="+", type=Path,
                         help="flow report directory of one design, named DESIGN_zZMAX")
     parser.add_argument("--top", help="design whose black boxes give the instance counts")
+    parser.add_argument("--release", nargs="+", metavar="UNIT",
+                        help="check the release register of each unit in the one report directory")
     args = parser.parse_args()
+
+    if args.release:
+        if len(args.reports) != 1:
+            parser.error("--release takes one report directory")
+        try:
+            failures = release_timing(args.reports[0], args.release)
+        except ReportError as error:
+            failures = [str(error)]
+        for failure in failures:
+            print(f"fail: {failure}")
+        return 1 if failures else 0
 
     names = {directory: directory.parent.name.rsplit("_z", 1)[0] for directory in args.reports}
     designs = set(names.values())

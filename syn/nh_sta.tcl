@@ -35,10 +35,10 @@ read_verilog $::env(OBJECTS_DIR)/1_3_sta.v
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
-# The reset net from the synchronizer at nh_top stays unbuffered until
-# placement, so its recovery and removal checks are left to the layout flow,
-# as the reset port is in a unit run.
-set sta_recovery_removal_checks_enabled 0
+# The reset ports are false-pathed (syn/nh_top.sdc), so recovery and removal
+# time only the paths inside a design, at nh_top those from the release
+# register of its own flops.
+set sta_recovery_removal_checks_enabled 1
 
 # report in the sections and order of the flow's post-synthesis report
 proc report_section { file title command } {
@@ -46,6 +46,116 @@ proc report_section { file title command } {
   puts $out "\n[string repeat = 74]\n$title\n[string repeat - 74]"
   close $out
   uplevel #0 "$command >> $file"
+}
+
+# recovery and removal
+# Pins tied off by a tie cell start no path and are counted apart.
+proc tied_pin { pin } {
+  set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
+  if { [llength $drivers] == 0 } {
+    return 0
+  }
+  foreach driver $drivers {
+    if { ![string match TIE* [get_property [get_cells -of_objects $driver] ref_name]] } {
+      return 0
+    }
+  }
+  return 1
+}
+
+proc reset_pins {} {
+  set pins {}
+  set tied 0
+  foreach pin [all_registers -async_pins] {
+    if { [tied_pin $pin] } {
+      incr tied
+    } else {
+      lappend pins $pin
+    }
+  }
+  list $pins $tied
+}
+
+# the number of endpoints reached and the worst slack, or none
+proc worst_slack { delay args } {
+  set paths [find_timing_paths -path_delay $delay -group_path_count 100000 -endpoint_path_count 1 {*}$args]
+  set worst none
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if { $worst eq "none" || $slack < $worst } {
+      set worst $slack
+    }
+  }
+  if { $worst ne "none" } {
+    set worst [format %.2f $worst]
+  }
+  list [llength $paths] $worst
+}
+
+proc arrival { pin delay } {
+  set path [lindex [find_timing_paths -unconstrained -path_delay $delay -to $pin] 0]
+  if { $path eq "" } {
+    return none
+  }
+  format %.2f [get_property [lindex [get_property $path points] end] arrival]
+}
+
+# The release registers of nh_top (u_rst_release_<unit>) take the
+# synchronizer's output as data, so their setup and hold are given, and
+# recovery and removal of the flops each one resets in this netlist. A unit's
+# register drives the unit's rst_n, whose arrival is given against the port
+# budget that the unit's own run assumes.
+proc reset_timing { out } {
+  lassign [reset_pins] async_pins tied
+  puts $out "recovery removal checks $::sta_recovery_removal_checks_enabled"
+  puts $out "asynchronous pins [llength $async_pins]"
+  puts $out "tied asynchronous pins $tied"
+  foreach {check delay} {recovery max removal min} {
+    set timed 0
+    set worst none
+    if { [llength $async_pins] > 0 } {
+      lassign [worst_slack $delay -to $async_pins] timed worst
+    }
+    puts $out "$check timed pins $timed"
+    puts $out "$check slack $worst"
+  }
+
+  set releases {}
+  foreach register [all_registers -cells] {
+    if { [string match u_rst_release_* [get_full_name $register]] } {
+      lappend releases [get_full_name $register]
+    }
+  }
+  set releases [lsort $releases]
+  if { [llength $releases] > 0 } {
+    puts $out "unit budget max [format %.2f $::io_max] min [format %.2f $::io_min]"
+  }
+  foreach name $releases {
+    regexp {^u_rst_release_([a-z]+)/} $name -> unit
+    set register [get_cells $name]
+    set line "release $unit"
+    set data {}
+    foreach pin [all_registers -data_pins] {
+      if { [string match $name/* [get_full_name $pin]] } {
+        lappend data $pin
+      }
+    }
+    foreach {check delay} {setup max hold min} {
+      append line " $check [lindex [worst_slack $delay -to $data] 1]"
+    }
+    foreach {check delay} {recovery max removal min} {
+      set worst none
+      if { [llength $async_pins] > 0 } {
+        set worst [lindex [worst_slack $delay -from $register -to $async_pins] 1]
+      }
+      append line " $check $worst"
+    }
+    set port [get_pins -quiet u_$unit/rst_n]
+    foreach delay {max min} {
+      append line " arrival_$delay [expr {[llength $port] ? [arrival $port $delay] : "none"}]"
+    }
+    puts $out $line
+  }
 }
 
 # The worst path from each black box into each, at setup and hold, is added
@@ -89,6 +199,10 @@ if { "report" in $steps } {
     "report_checks -path_delay max -fields {slew cap input net fanout} -format full_clock_expanded"
   report_section $report "Post synthesis worst endpoints -format end" \
     "report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end"
+  set out [open $report a]
+  puts $out "\n[string repeat = 74]\nPost synthesis recovery and removal\n[string repeat - 74]"
+  reset_timing $out
+  close $out
   report_section $report "Post synthesis report_checks -unconstrained" \
     "report_checks -unconstrained -fields {slew cap input net fanout} -format full_clock_expanded"
   if { "boxes" in $steps } {
