@@ -104,7 +104,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | `test TESTS=test_shortening_sweep_full` | The shortening sweep over every RAM offset, outside the CI list for its length |
 | `operating-point` | The Eb/N0 of target 1, from isolated decodes of the burst mix on the fixed-point model |
 | `target1`, `target2` | Targets 1 and 2 at `TARGET_ZMAX` (256 unless set) with 200 and 128 bursts |
-| `forced-stops-256` | The two forced-stop tests at `ZMAX=256` with full-size codewords |
+| `forced-stops-256` | The three forced-stop tests at `ZMAX=256` with full-size codewords |
 | `checker-faults` | Planted faults (deliberate test bugs) in copies of the decoder and scheduler, each of which must fire a named assertion of their bound checkers |
 | `test-co`, `test-dc`, `test-sc`, `test-rg` | One unit testbench |
 | `equiv-col COL_REV=<rev>`, `equiv-dc-links` | The column slice, or the decoder's wiring, proved equal to an earlier revision after a rewrite |
@@ -128,7 +128,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Target 2, 4 noisy ONUs of 32 at 2.0 dB, quiet ones at 3.15 dB, line at 0.965 words per cycle (target: quiet codewords bit-exact and within 1,500 cycles at `ZMAX=256`) | 496 of 496 quiet codewords match their isolated decode, at most 903 cycles (mean 642) from the last coded bit to the last beat | `make target2` |
 | Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 20 cycles (24 once in 36), 101.0 cycles per floor codeword, when the last iteration is announced, as the scheduler does for codewords that end at the floor, the cap or a refused grant. 24 cycles (28 once), 102.0, when the stop is decided at the boundary, as for converged codewords and forced stops | `make test TESTS="dc_turnaround dc_turnaround_decided"` |
 | Forced stops, 987-bit codewords at `Z = 16` (specification: no overflow while four consecutive codewords start at least 72 cycles apart) | no overflow at one codeword every 30 cycles, and none at 75 cycles for four. Above the limit, at 7.4 cycles per codeword, bursts are aborted on overflow and counted | `make test TESTS="test_high_water_no_overflow test_overflow_above_capacity"` |
-| Forced stops at full size, `Z = 256` codewords of the 12-row code at the full line rate | both tests pass with no overflow, on the ingest with tile writes | `make forced-stops-256` |
+| Forced stops at full size, `Z = 256` codewords of the 12-row code at the full line rate, and a 64-column code at `Z = 256` | the two overflow tests pass with no overflow, and `test_sched_stop_per_lift` stops exactly one codeword below the floor for each codeword that lifts the ingest level to the high-water mark, 8 of 8 over its eight spacings | `make forced-stops-256` |
 | Ingest write path over every geometry class at `ZMAX=64` (a cycle model of the cut and the four run sources) | 194,878 geometries, every transmitted position written exactly once, no slot fed by two sources in a cycle; each of 3 deliberate faults of the model caught | `make ingest-sweep` |
 | Shortening sweep over every RAM offset at the top level | passes | `make test TESTS=test_shortening_sweep_full` |
 | RTL coverage over the CI list (target: 90 % of lines and branches) | 100 % of lines (2,334) and branches (814) that remain after the exclusions: checker files, macro models and library wrappers, and 7 lines each with its reason (four state defaults, paths of a codeword under one word, the scheduler's boundary while loading). All 11 cover points of the test plan with every bin, the high-water case with noisy codewords in all four decoder slots among them, and the checkers' cover properties | `make coverage` |
@@ -224,7 +224,7 @@ its place. Only the modules below have been through the whole flow so far.
 | CI on 2 cores | `bash .ci/run` took 60.4 minutes under `taskset -c 0,1`, against the 60 minutes asked of it and the half hour that CI aims at (77 minutes in the run before). `make test` is 2,372 s of it, and its two largest model builds (854 s and 584 s) share the two cores with lint at `ZMAX=256` (see below). In a top-level test about three quarters of the process time is spent in the Verilator model, so faster testbench code halved the decoder unit tests' CPU time but moved the top-level tests by 20 % at most. The 8-core figure was not measured on this tree, because the other cores ran layout |
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround_figure`, a listed failing result). Converged codewords and forced stops are decided at the boundary and cost 24, and 28 once in 36 (`dc_turnaround_decided_figure`, a listed failing result). The decode of every codeword of both runs is checked against the model as `dc_turnaround` and `dc_turnaround_decided`, which pass |
 | Target 1 failures at its operating point | At 3.10 dB, 30 of the 1,140 codewords end failed, against about 4 that the model does not converge within the cap when each is decoded on its own. The others are refused extra iterations by the shared pool at full load. The target counts no dropped codeword, and none is dropped |
-| The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree. Found by reasoning and not run: if the decoder delays a load, a mark can land on a slot that did not need it, so one codeword stops earlier than needed (no overflow follows) |
+| The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree |
 | The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate |
 | Synthesis is before placement and partly dated | `make synth` was not run on this tree. The table's figures are before placement, with negative hold wherever a port or flop drives a flop or macro directly. `nh_dc`, `nh_top`, `nh_co`, `nh_ro`, `nh_ct` and `nh_sc` were timed over earlier models. The control unit's `p1_slot` drives the 64 column slices unbuffered (fanout 65, 3.3 ns slew) and needs buffering at placement. `make synth` from a clean tree takes hours one job at a time |
 | Layout is incomplete | Three of the modules of `make pnr` have been through the whole flow. The check node and the decoder control pass every check (the control in its second run, with the 15 ps hold margin). The column slice met every check but hold at the fast corner, by -2.0 ps, in its second run, which was before the hold margin of 10 ps, and its detailed routing peaked at 10.4 GB. The message memory failed detailed placement around its 44 macros in one run, and in a second run with its own macro placement the global placer's routability mode did not converge in an hour (congestion estimate 1.33) and the run was stopped. Without that mode its placement legalized every cell and global routing had no overflow in a partial run, and that configuration has not been through the whole flow. The load engine, on a die sized for its pins (1.2 % utilization), spent 90 minutes in the timing-driven buffering of global placement without an end in sight and was stopped, and the message memory was in its third run when these figures were taken. The unload engine, the ingest parts, `nh_rg_onu`, `nh_ct`, `nh_sc`, the sub-modules of `nh_gs` and `nh_ro`, and the correlator's group have not been run. `nh_gs` (66,674 cells) and `nh_ro` (70,468) are past the 60,000 cells that one run routes here, so only their sub-modules are listed, and their own logic, the rest of `nh_co` (about 27,000 cells) and the own logic of `nh_ig`, `nh_dc` and `nh_rg` are in no run |
@@ -242,4 +242,4 @@ its place. Only the modules below have been through the whole flow so far.
 | Forced stops in the random tests | Seventeen tests, among them `test_burst_mix`, `test_short_burst_stress`, `test_stats_random_mix` and the shortening sweep, let every ONU stop below `SC_FLOOR`, and their scoreboard takes a failed codeword below the floor at any time without checking that the ingest level stood at `SC_HIGH_MARK`. The directed tests (`test_high_water`, `test_sched_high_mark`, `test_noisy_onu`, `test_target1_line_rate`) check when a forced stop may happen. Found by reading the testbench |
 | Unit testbenches at `SEED=6` | The unit testbenches of `nh_co`, `nh_dc`, `nh_sc` and `nh_rg` start like the top-level environment, with `rst_n` falling before the first clock edge. `make test-co`, `make test-sc`, `make test-rg` and `make test-dc` pass at `SEED=1`, and all but `make test-dc` at `SEED=6`. There the decoder's `test_abort_train_unload_queue` fails its stimulus check (no stop met a crowded unload queue), as it does with the old start, so the seed decides it and not the reset. Other seeds were not run |
 | Formal proofs are bounded in reorder, the decoder, the scheduler and the code table | Reorder is bounded to 18 cycles (about two codewords per burst), decoder control to 30, the scheduler to 24 and the code table to 30. `pdr` and k-induction did not close the last three. The decoder's push budget is bounded to 56 cycles on 4-row codes (`dc_progress`), which reaches the whole budget (45 counted cycles) only of codewords loaded in the first few cycles that run one iteration; at 50 cycles it reached none and missed its planted fault. The budget also leaves out the cycles in which a slot waits for load or unload, whose own progress is not proved. On an announced last iteration (reached at about 40 cycles) the proofs check only the push budget and the count of held codewords, and load writes apart from old rows, one push per load and a load only after the push are checked there in simulation only. Some assumptions of the proof environments are not checked by an assertion (listed in `doc/formal.rst`). `ro_flow` passed its 600-second limit once under load and passed alone. Not proved: the ingest cut and write path, the correlator, the column slices, the check-node groups, load and unload |
-| Coverage limits | The report excludes, each with its reason in `dv/coverage_check/exclusions.csv`, four state-register defaults, the paths of a non-last codeword shorter than one word (acceptance refuses it), and the scheduler's boundary of a slot still counted as loading. Toggle and expression coverage are not collected, and code that elaborates only at other `ZMAX` values is not measured. |
+| Coverage limits | The report excludes, each with its reason in `dv/coverage_check/exclusions.csv`, four state-register defaults, and the paths of a non-last codeword shorter than one word (acceptance refuses it). Toggle and expression coverage are not collected, and code that elaborates only at other `ZMAX` values is not measured. |
