@@ -89,7 +89,7 @@ export SYNTH_BLACKBOXES = $(NH_BLACKBOXES)
 
 # The release registers of nh_top are identical flops, which synthesis would
 # merge into one, so each instance of their wrapper keeps its hierarchy.
-ifneq ($(and $(filter nh_top,$(DESIGN_NAME)),$(wildcard $(NH_RTL)/common/nh_rst_release.v)),)
+ifeq ($(DESIGN_NAME),nh_top)
   export SYNTH_KEEP_MODULES = $(foreach unit,$(patsubst nh_%,%,$(NH_TOP_UNITS)) top, \
       nh_rst_release$$nh_top.u_rst_release_$(unit))
 endif
