@@ -205,17 +205,38 @@ Layout at `ZMAX=64` with the stock flow on ASAP7, one module at a time, 360
 MHz at both corners, as `make pnr` runs it (`syn/nh_pnr_report.py` reads the
 figures). Ports are timed against the clock as it reaches the block's
 registers, because each port meets a register of a neighbouring unit at the
-same depth of the clock tree. The check-node group (about 72,000 cells) is
-past what one run routes here, so its check node runs on its own. The
-correlator holds nine copies of one 16-lane group (`nh_co_group`, 9,005 cells
-before placement in `make syn-unit-nh_co_group-64`), and the group runs in
-its place. Only the modules below have been through the whole flow so far.
+same depth of the clock tree. Every input is driven by a `BUFx2` cell. Every
+output drives 100 um of wire and four `BUFx2` inputs, or one input per
+instance that reads it at the level above for the broadcast ports (the
+decoder control's slot and stage ports into the 64 column slices, for
+example). An output must hold until 40 ps after the clock, which is the hold
+that its neighbour's input is credited with. `rst_n` stands for the unit's
+release register, and each run times recovery and removal from it against the
+port's input delay. The check-node group (about 72,000 cells) is past what one
+run routes here, so its check node runs on its own. The correlator holds nine
+copies of one 16-lane group (`nh_co_group`, 9,005 cells before placement in
+`make syn-unit-nh_co_group-64`), and the group runs in its place. Only the
+modules below have been through the whole flow with these constraints. Each
+has 0 router DRC violations, 0 unrouted nets and no port without drive or
+load.
 
-| Module | Cells | Area (um2) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Router DRC | Unrouted nets |
-| --- | --- | --- | --- | --- | --- | --- |
-| `nh_dc_cnode` | 10,679 | 1,055.8 | +219.0 / +525.2 | +72.1 / +10.8 | 0 | 0 |
-| `nh_dc_ctl` | 22,261 | 3,171.7 | +49.1 / +439.3 | +47.2 / +9.5 | 0 | 0 |
-| `nh_dc_col`, before the hold margin | 32,431 | 4,333.6 | +166.1 / +515.3 | +25.6 / -2.0 | 0 | 0 |
+| Module | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery WC / BC (ps) | Removal WC / BC (ps) | Run time, peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `nh_dc_col` | 33,951 | 4,538.8 | +66.8 / +460.7 | +36.7 / +1.8 | +1,499.2 / +1,642.5 | +80.7 / +22.6 | 68 min, 10.8 GB |
+| `nh_dc_ctl` | 21,882 | 3,146.9 | +53.6 / +440.4 | +39.3 / +10.6 | +1,219.8 / +1,489.0 | +80.4 / +33.3 | 41 min, 7.0 GB |
+| `nh_dc_cnode` | 10,675 | 1,053.9 | +159.5 / +484.4 | +81.8 / +25.3 | no reset | no reset | 25 min, 4.0 GB |
+| `nh_sc` | 4,138 | 459.3 | +67.5 / +557.4 | +36.3 / +7.4 | +1,346.7 / +1,554.4 | +83.9 / +35.5 | 11 min, 3.0 GB |
+| `nh_gs_line` | 280 | 30.6 | +363.9 / +597.2 | +28.9 / +7.7 | +1,607.9 / +1,690.2 | +79.8 / +30.5 | 3 min, 1.1 GB |
+
+The reset of each unit comes from its own release register in `nh_top`,
+which the two-flop synchronizer feeds as data. `make syn-reset` synthesizes
+`nh_top` at `ZMAX=64` with its units as black boxes and times those paths at
+both corners, before placement: setup +2,558.6 ps at WC and +2,653.3 ps at BC,
+hold +39.6 ps at WC and -4.5 ps at BC into every release register, removal
+-22.2 ps at BC at the two input flops of `nh_top` that its own register
+clears, and each unit register's arrival at the unit's `rst_n` within 42.8 to
+101.7 ps, inside the 40 to 972 ps that the unit runs assume. `nh_top` is not
+laid out, so no run repairs the two hold figures (see the known issues).
 
 ## Known issues
 
@@ -226,8 +247,9 @@ its place. Only the modules below have been through the whole flow so far.
 | Target 1 failures at its operating point | At 3.10 dB, 30 of the 1,140 codewords end failed, against about 4 that the model does not converge within the cap when each is decoded on its own. The others are refused extra iterations by the shared pool at full load. The target counts no dropped codeword, and none is dropped |
 | The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree |
 | The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate |
-| Synthesis is before placement and partly dated | `make synth` was not run on this tree. The table's figures are before placement, with negative hold wherever a port or flop drives a flop or macro directly. `nh_dc`, `nh_top`, `nh_co`, `nh_ro`, `nh_ct` and `nh_sc` were timed over earlier models. The control unit's `p1_slot` drives the 64 column slices unbuffered (fanout 65, 3.3 ns slew) and needs buffering at placement. `make synth` from a clean tree takes hours one job at a time |
-| Layout is incomplete | Three of the modules of `make pnr` have been through the whole flow. The check node and the decoder control pass every check (the control in its second run, with the 15 ps hold margin). The column slice met every check but hold at the fast corner, by -2.0 ps, in its second run, which was before the hold margin of 10 ps, and its detailed routing peaked at 10.4 GB. The message memory failed detailed placement around its 44 macros in one run, and in a second run with its own macro placement the global placer's routability mode did not converge in an hour (congestion estimate 1.33) and the run was stopped. Without that mode its placement legalized every cell and global routing had no overflow in a partial run, and that configuration has not been through the whole flow. The load engine, on a die sized for its pins (1.2 % utilization), spent 90 minutes in the timing-driven buffering of global placement without an end in sight and was stopped, and the message memory was in its third run when these figures were taken. The unload engine, the ingest parts, `nh_rg_onu`, `nh_ct`, `nh_sc`, the sub-modules of `nh_gs` and `nh_ro`, and the correlator's group have not been run. `nh_gs` (66,674 cells) and `nh_ro` (70,468) are past the 60,000 cells that one run routes here, so only their sub-modules are listed, and their own logic, the rest of `nh_co` (about 27,000 cells) and the own logic of `nh_ig`, `nh_dc` and `nh_rg` are in no run |
+| Synthesis is before placement and partly dated | `make synth` was not run on this tree. The table's figures are before placement, with negative hold wherever a port or flop drives a flop or macro directly. `nh_dc`, `nh_top`, `nh_co`, `nh_ro`, `nh_ct` and `nh_sc` were timed over earlier models. The control unit's `p1_slot` drives the 64 column slices unbuffered (fanout 65, 3.3 ns slew) in synthesis, and its layout, which drives the load of those 65 inputs, meets every check. `make synth` from a clean tree takes hours one job at a time |
+| Layout is incomplete | Five modules of `make pnr` have been through the whole flow with the port loads, driving cells, output hold and reset checks of the current constraints, and each passes every check: the column slice, the decoder control, the check node, the scheduler and the sequencer's line unit. The message memory (69,750 cells and 44 macros, without the global placer's routability mode) finished placement, clock tree and global routing for the first time, with no overflow and +387 ps of setup and +10.1 ps of hold at global route, but its detailed routing passed 13 GB in its first pass and was stopped for memory. The load engine, on a die sized for its pins (1.2 % utilization), spent 90 minutes in the timing-driven buffering of global placement in an earlier run without an end in sight and was stopped. The unload engine, the ingest parts, `nh_rg_onu`, `nh_ct`, the other sub-modules of `nh_gs` and `nh_ro`, and the correlator's group have not been run. `nh_gs` (66,674 cells) and `nh_ro` (70,468) are past the 60,000 cells that one run routes here, so only their sub-modules are listed, and their own logic, the rest of `nh_co` (about 27,000 cells) and the own logic of `nh_ig`, `nh_dc`, `nh_rg` and `nh_top` are in no run |
+| Reset release hold before placement | `make syn-reset` fails at the fast corner before placement: hold from the synchronizer into the release registers is -4.5 ps and removal at the two input flops of `nh_top` that its own release register clears is -22.2 ps, both flop-to-flop paths with ideal clocks and no hold buffering. Setup, recovery and every unit register's arrival at its unit's `rst_n` pass at both corners. `nh_top` is not laid out, so no run repairs them |
 | Gate-level test is partial | On this tree all 15 netlists have been synthesized, `make gl-reset` passes with every one of them in, and the `decoder`, `line`, `output` and `ingest` groups of `test_burst_mix` pass at seed 1. The `ingest-write` group (`nh_ig_write`, `nh_ig_open`, `nh_ig_rd`, 93,098 cells) has never run. The column slices, check-node groups, `nh_dc`'s own wiring and `nh_top` stay at RTL, the bound checkers are left out, and Verilator uses the harness's own flop models, because it cannot read the PDK's flop tables. One model with every netlist would need about 15 GB. The build of one model with all 185,577 cells of ingest passed 3.4 GB and was terminated (signal 15) after 58 minutes in Verilator, so ingest is tested in two groups |
 | The ingest write path's bound is shown on a model | `make ingest-sweep` checks a cycle model of the cut and the four run sources, not the RTL, and sweeps codes with `K` up to 160 after reducing puncturing of 64 or more to a swept case. Longer codes and the mapping of tiles to RAM words at `ZMAX` 128 and 256 are covered by the RTL tests (the shortening sweeps, the lane offsets, the forced stops at full size) and by the ingest checker's assertions in every test, not exhaustively |
 | The per-ONU counters are large in memory | Each of the three counters has a RAM for its read-modify-write and a second copy for APB reads, 36 `fakeregfile_32x46` macros in all, against one 256-word RAM before, so that APB never takes a cycle from the events |
