@@ -112,6 +112,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | `accuracy` | Target 3 on the reference model |
 | `synth-units` | Each unit and decoder and ingest part at `ZMAX=64` through synthesis and timing at both corners |
 | `synth` | Every distinct module of the full-size design once at `ZMAX=256`, then the decoder, ingest and the top over black-box timing models |
+| `syn-reset` | `nh_top` at `ZMAX=64` with its units as black boxes, and the timing of its reset release registers at both corners |
 | `pnr`, `pnr-<module>` | Each distinct module at `ZMAX=64` through the OpenROAD flow to a routed layout, then one line per module from the flow's reports (`syn/nh_pnr_report.py`) |
 | `gl-netlists`, `gl-reset`, `gl-test`, `gl-test-<group>` | The units, decoder parts and ingest parts synthesized once each at `ZMAX=64`, and the top built from those netlists and the RTL above them: the reset check from X in Icarus with every netlist in, and `test_burst_mix` in Verilator with one group of netlists at a time (`decoder`, `line`, `output`, `ingest`, `ingest-write`) |
 
