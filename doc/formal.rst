@@ -16,11 +16,17 @@ How a proof is built
 
 The properties live in the bound checkers (``rtl/sva``), so every Verilator
 simulation checks them too. Each is a clocked ``assert property`` of a single
-expression with ``disable iff (!rst_n)``, which is the form that Yosys can
-prove. The checker keeps a shadow of the unit built only from its ports (for
-example the slots that were allocated and not yet admitted), and the
-properties compare the unit against that shadow. A few properties are helper
-invariants on internal state, which k-induction needs to close.
+expression with ``disable iff (!on)``, which is the form that Yosys can prove.
+``on`` is the unit's ``rst_n`` once the checker has seen that reset asserted.
+In simulation the flops start from random values, and the clock can have an
+edge before ``rst_n`` first falls, so a checker judges nothing until its unit
+has been reset. A proof asserts reset in its first cycle, so there the checker
+is armed from the start. Induction starts from any state, though, and the
+burst table proof is told by a helper invariant (``checkers_armed``) that its
+checkers stay armed. The checker keeps a shadow of the unit built only from
+its ports (for example the slots that were allocated and not yet admitted),
+and the properties compare the unit against that shadow. A few properties are
+helper invariants on internal state, which k-induction needs to close.
 
 A proof wrapper in ``formal/`` instantiates one unit with its checker and
 states, as ``assume``, what the interface specification and design

@@ -261,6 +261,15 @@ module nh_gs_fv #(
     end
   end
 
+  // Induction starts from any state, so it is told that both checkers stay
+  // armed after the reset of the first cycle. Their properties would
+  // otherwise constrain nothing in the earlier steps.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      checkers_armed : assert (u_gs.u_nh_gs_table_sva.armed_q && u_name_sva.armed_q);
+    end
+  end
+
   // reachable cases, so that the assumptions above leave room for traffic
   always @(posedge clk) begin
     if (rst_n) begin

@@ -18,9 +18,9 @@ lint_off -rule DECLFILENAME -file "*sva/nh_*_sva.sv"
 // The synchronizer keeps both stages in one vector, and only the last stage resets the core.
 lint_off -rule SYNCASYNCNET -file "*common/nh_rst_sync.v" -match "*sync_q*"
 
-// The scheduler checker's start flag begins at 0 in simulation and is set by the first reset, so that
-// its $past checks never read the flops' random start-up state. The checker is never synthesized.
-lint_off -rule PROCASSINIT -file "*sva/nh_sc_sva.sv" -match "*reset_seen_q*"
+// Each checker's start flag begins at 0 in simulation and is set by the unit's first reset, so that no
+// check reads the flops' random start-up state. The checkers are never synthesized.
+lint_off -rule PROCASSINIT -file "*sva/nh_*_sva.sv" -match "*armed_q*"
 
 // A zero message row at ZMAX=256 is 10,240 bits, wider than Verilator's replication limit.
 lint_off -rule WIDTHCONCAT -file "*dc/nh_dc_msg.v" -match "*MSGS_W*"

@@ -31,6 +31,18 @@ module nh_co_sva #(
 
   `include "nh_defs.vh"
 
+  // Checks wait for the unit's first reset, because until then its flops hold
+  // random start-up values. The flag keeps an else branch, which the Yosys
+  // frontend needs to read it as a flop with asynchronous load.
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   // payload burst on the output
   reg                burst_open_q;
   reg [   TAG_W-1:0] burst_tag_q;
@@ -66,46 +78,46 @@ module nh_co_sva #(
 
   // sequencer timing
   a_co_ctl_follows_word :
-  assert property (@(posedge clk) disable iff (!rst_n) gs_co_valid == in_valid_q);
+  assert property (@(posedge clk) disable iff (!on) gs_co_valid == in_valid_q);
 
   a_co_open_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) gs_co_open |-> gs_co_valid);
+  assert property (@(posedge clk) disable iff (!on) gs_co_open |-> gs_co_valid);
 
   // events
   a_co_evt_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
     co_gs_evt_valid |-> (co_gs_evt_kind == CO_EVT_MISS || co_gs_evt_kind == CO_EVT_COLLISION));
 
   a_co_evt_once_per_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
     co_gs_evt_valid |-> !reported_q[co_gs_evt_tag]);
 
   a_co_evt_not_aborted :
-  assert property (@(posedge clk) disable iff (!rst_n) co_gs_evt_valid |-> !aborted_q[co_gs_evt_tag]);
+  assert property (@(posedge clk) disable iff (!on) co_gs_evt_valid |-> !aborted_q[co_gs_evt_tag]);
 
   // payload words
   a_co_first_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) co_ig_first |-> co_ig_valid);
+  assert property (@(posedge clk) disable iff (!on) co_ig_first |-> co_ig_valid);
 
   a_co_last_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) co_ig_last |-> co_ig_valid);
+  assert property (@(posedge clk) disable iff (!on) co_ig_last |-> co_ig_valid);
 
   a_co_word_in_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
     co_ig_valid && !co_ig_first |-> burst_open_q && co_ig_tag == burst_tag_q);
 
   a_co_first_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
     co_ig_valid && co_ig_first |-> !burst_open_q || burst_killed_q);
 
   a_co_no_word_after_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) co_ig_valid |-> !aborted_q[co_ig_tag]);
+  assert property (@(posedge clk) disable iff (!on) co_ig_valid |-> !aborted_q[co_ig_tag]);
 
   c_co_lock_and_last :
-  cover property (@(posedge clk) disable iff (!rst_n) co_ig_valid && co_ig_first && co_ig_last);
+  cover property (@(posedge clk) disable iff (!on) co_ig_valid && co_ig_first && co_ig_last);
 
   c_co_collision :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!on)
     co_gs_evt_valid && co_gs_evt_kind == CO_EVT_COLLISION);
 
 endmodule

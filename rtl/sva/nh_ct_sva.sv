@@ -36,6 +36,18 @@ module nh_ct_sva #(
 
   `include "nh_defs.vh"
 
+  // Checks wait for the unit's first reset, because until then its flops hold
+  // random start-up values. The flag keeps an else branch, which the Yosys
+  // frontend needs to read it as a flop with asynchronous load.
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   localparam USE_W = 8;
   localparam [11:0] ADDR_CMD = 12'h000;
   localparam [1:0] CMD_OPEN = 2'd1;
@@ -67,20 +79,20 @@ module nh_ct_sva #(
   end
 
   a_ct_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n) !rg_ct_req || (pending_q == 2'd0));
+  assert property (@(posedge clk) disable iff (!on) !rg_ct_req || (pending_q == 2'd0));
 
   a_ct_ack_answers :
-  assert property (@(posedge clk) disable iff (!rst_n) ct_rg_ack == req_age_q[2]);
+  assert property (@(posedge clk) disable iff (!on) ct_rg_ack == req_age_q[2]);
 
   a_ct_ack_only_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) !ct_rg_ack || (pending_q != 2'd0));
+  assert property (@(posedge clk) disable iff (!on) !ct_rg_ack || (pending_q != 2'd0));
 
   a_ct_refused_is_error :
-  assert property (@(posedge clk) disable iff (!rst_n) !ct_rg_refused || (ct_rg_ack && ct_rg_err));
+  assert property (@(posedge clk) disable iff (!on) !ct_rg_refused || (ct_rg_ack && ct_rg_err));
 
   // the grant sequencer takes a use of a valid slot only
   a_ct_acquire_valid_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !gs_ct_acquire_valid || ct_slot_valid[gs_ct_acquire_slot]);
 
   // shadow use counts
@@ -121,38 +133,38 @@ module nh_ct_sva #(
     end
 
     a_ct_use_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n) !release_use || (uses_q != 0) || acquire);
+    assert property (@(posedge clk) disable iff (!on) !release_use || (uses_q != 0) || acquire);
 
     a_ct_use_fits :
-    assert property (@(posedge clk) disable iff (!rst_n) uses_q <= BT_DEPTH);
+    assert property (@(posedge clk) disable iff (!on) uses_q <= BT_DEPTH);
 
     // An open or row write is applied one cycle before its answer, and a use
     // taken in that cycle counts as held.
     a_ct_no_open_while_used :
-    assert property (@(posedge clk) disable iff (!rst_n) !valid_q || ct_slot_valid[s] || idle_q);
+    assert property (@(posedge clk) disable iff (!on) !valid_q || ct_slot_valid[s] || idle_q);
 
     a_ct_open_only_unused :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!on)
         !(ct_rg_ack && !ct_rg_err && open_age_q[2] && (slot_age_q[2] == s)) || idle_q);
 
     a_ct_row_write_only_unused :
-    assert property (@(posedge clk) disable iff (!rst_n) !(do_row_s2 && (slot_s2 == s)) || idle);
+    assert property (@(posedge clk) disable iff (!on) !(do_row_s2 && (slot_s2 == s)) || idle);
 
     a_ct_row_answer_only_unused :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!on)
         !(ct_rg_ack && !ct_rg_err && row_age_q[2] && (slot_age_q[2] == s)) || idle_q);
 
     a_ct_used_slot_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) (uses_q == 0) || ct_slot_valid[s]);
+    assert property (@(posedge clk) disable iff (!on) (uses_q == 0) || ct_slot_valid[s]);
 
     a_ct_geometry_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!on)
         !(valid_q && ct_slot_valid[s]) || ((n_q == ct_slot_n[s*CW_W+:CW_W]) &&
         (k_q == ct_slot_k[s*CW_W+:CW_W]) && (zlog_q == ct_slot_zlog[s*ZLOG_W+:ZLOG_W]) &&
         (mb_q == ct_slot_mb[s*ROW_W+:ROW_W]) && (nb_q == ct_slot_nb[s*NB_W+:NB_W])));
 
     c_ct_acquire_with_open :
-    cover property (@(posedge clk) disable iff (!rst_n) acquire && uses_q == 0 && ct_slot_valid[s]);
+    cover property (@(posedge clk) disable iff (!on) acquire && uses_q == 0 && ct_slot_valid[s]);
   end
 
 endmodule

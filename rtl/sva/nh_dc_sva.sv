@@ -103,10 +103,22 @@ module nh_dc_sva #(
   input wire [IWORD_W:0] ul_word;
   input wire [ZLOG_W-1:0] ul_zlog;
 
+  // Checks wait for the unit's first reset, because until then its flops hold
+  // random start-up values. The flag keeps an else branch, which the Yosys
+  // frontend needs to read it as a flop with asynchronous load.
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!on);
 
   // message memory: a message read in p2 finds its bank reading, and the
   // bank-level checks are in the memory's own checker
@@ -409,6 +421,16 @@ module nh_dc_msg_sva #(
   input wire [DEC_SLOTS-1:0] bank_read;
   input wire [DEC_SLOTS-1:0] bank_write;
 
+  // armed by the first reset
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   wire [DEC_SLOTS-1:0] read_bank = p3_read ? ({{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << p3_slot) :
       {DEC_SLOTS{1'b0}};
   wire [DEC_SLOTS-1:0] write_bank = s4_write ? ({{(DEC_SLOTS - 1) {1'b0}}, 1'b1} << s4_slot) :
@@ -428,10 +450,10 @@ module nh_dc_msg_sva #(
   end
 
   message_bank_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) (read_bank & write_bank) == {DEC_SLOTS{1'b0}});
+  assert property (@(posedge clk) disable iff (!on) (read_bank & write_bank) == {DEC_SLOTS{1'b0}});
 
   message_requests_reach_banks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       (bank_read == read_bank_q) && (bank_write == write_bank_q));
 
 endmodule
@@ -515,6 +537,16 @@ module nh_dc_ctl_sva #(
   input wire ul_reading;
   input wire [DSLOT_W-1:0] ul_slot;
 
+  // armed by the first reset
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   // codeword generation of each slot, stepped by every load
   reg [DEC_SLOTS-1:0] gen_q;
 
@@ -557,7 +589,7 @@ module nh_dc_ctl_sva #(
   // A load writes no column of its slot while a row of the previous codeword
   // is between pre-stage p1 and its write back.
   load_apart_from_old_rows :
-  assert property (@(posedge clk) disable iff (!rst_n) (ld_we == {NB_MAX{1'b0}}) || !old_row);
+  assert property (@(posedge clk) disable iff (!on) (ld_we == {NB_MAX{1'b0}}) || !old_row);
 
   // codewords of each slot loaded and not yet pushed to unload, oldest first
   reg [1:0] held_q[0:DEC_SLOTS-1];
@@ -593,13 +625,13 @@ module nh_dc_ctl_sva #(
 
   // every push belongs to a load, the oldest of its slot
   unload_once_per_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !ul_push_valid || (push_held && (ul_push_desc == push_first)));
 
   // A load lands on a slot whose previous codeword was pushed, or whose push
   // is already due, so no codeword is left behind.
   load_after_push :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !sc_dc_load_valid || (held_at_load == 2'd0) ||
       ((held_at_load == 2'd1) && ul_due[sc_dc_load_dslot]));
 
@@ -614,7 +646,7 @@ module nh_dc_ctl_sva #(
   end
 
   one_codeword_per_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) holds_too_many == {DEC_SLOTS{1'b0}});
+  assert property (@(posedge clk) disable iff (!on) holds_too_many == {DEC_SLOTS{1'b0}});
 
   // Push budget of each held codeword, in cycles. A slot plans one row per
   // turn, every DEC_SLOTS cycles, so each iteration that the scheduler lets
@@ -682,7 +714,7 @@ module nh_dc_ctl_sva #(
   // scheduler's cap every load is pushed within DEC_SLOTS * M_b * SC_CAP +
   // PUSH_SLACK counted cycles.
   push_within_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) overdue == {DEC_SLOTS{1'b0}});
+  assert property (@(posedge clk) disable iff (!on) overdue == {DEC_SLOTS{1'b0}});
 
   // a slot's rows come every fourth cycle, and so do its boundaries
   reg [DSLOT_W-1:0] bnd_slot_q[0:2];
@@ -700,7 +732,7 @@ module nh_dc_ctl_sva #(
   end
 
   boundaries_four_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !dc_sc_bnd_valid || !((bnd_valid_q[0] && (bnd_slot_q[0] == dc_sc_bnd_dslot)) ||
       (bnd_valid_q[1] && (bnd_slot_q[1] == dc_sc_bnd_dslot)) ||
       (bnd_valid_q[2] && (bnd_slot_q[2] == dc_sc_bnd_dslot))));

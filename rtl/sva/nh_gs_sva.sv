@@ -57,24 +57,36 @@ module nh_gs_sva #(
   input wire accept_idle;
   input wire gs_rg_reject;
 
+  // Checks wait for the unit's first reset, because until then its flops hold
+  // random start-up values. The flag keeps an else branch, which the Yosys
+  // frontend needs to read it as a flop with asynchronous load.
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   localparam ACCEPT_CYCLES = 32;
 
   // grant handshake
   tready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !grant_tready);
+  assert property (@(posedge clk) armed_q && !rst_n |-> !grant_tready);
 
   tready_unsynced :
-  assert property (@(posedge clk) disable iff (!rst_n) !gs_rg_synced |-> !grant_tready);
+  assert property (@(posedge clk) disable iff (!on) !gs_rg_synced |-> !grant_tready);
 
   tready_full :
-  assert property (@(posedge clk) disable iff (!rst_n) (gs_rg_entries == BT_DEPTH) |-> !grant_tready);
+  assert property (@(posedge clk) disable iff (!on) (gs_rg_entries == BT_DEPTH) |-> !grant_tready);
 
   acquire_on_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       gs_ct_acquire_valid |-> grant_tvalid && grant_tready);
 
   accept_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       grant_tvalid && grant_tready |=> ##[0:ACCEPT_CYCLES-2] accept_idle);
 
   // every accepted grant ends in exactly one reject or one commit
@@ -88,10 +100,10 @@ module nh_gs_sva #(
   end
 
   grant_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_tready |-> !checking_q || grant_done);
+  assert property (@(posedge clk) disable iff (!on) grant_tready |-> !checking_q || grant_done);
 
   grant_single_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_done |-> checking_q && !(gs_rg_reject && commit_valid));
+  assert property (@(posedge clk) disable iff (!on) grant_done |-> checking_q && !(gs_rg_reject && commit_valid));
 
   // code slot uses, never more returned than taken
   reg [BTCNT_W+1:0] uses_q;
@@ -102,28 +114,28 @@ module nh_gs_sva #(
   end
 
   uses_returned :
-  assert property (@(posedge clk) disable iff (!rst_n) gs_ct_release_valid |-> uses_q != 0);
+  assert property (@(posedge clk) disable iff (!on) gs_ct_release_valid |-> uses_q != 0);
 
   uses_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) uses_q <= BT_DEPTH + 1);
+  assert property (@(posedge clk) disable iff (!on) uses_q <= BT_DEPTH + 1);
 
   // burst table
   commit_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !table_alloc[commit_tag]);
+  assert property (@(posedge clk) disable iff (!on) commit_valid |-> !table_alloc[commit_tag]);
 
   snapshot_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(commit_valid && fetch_valid));
+  assert property (@(posedge clk) disable iff (!on) !(commit_valid && fetch_valid));
 
   release_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       ro_gs_release_valid |-> table_records[ro_gs_release_tag]);
 
   // aborts
   abort_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) gs_abort_valid |-> table_records[gs_abort_tag]);
+  assert property (@(posedge clk) disable iff (!on) gs_abort_valid |-> table_records[gs_abort_tag]);
 
   abort_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       gs_abort_valid |-> !gs_tag_aborted[gs_abort_tag]);
 
   reg [TAG_W-1:0] abort_tag_q;
@@ -131,19 +143,19 @@ module nh_gs_sva #(
   always @(posedge clk) abort_tag_q <= gs_abort_tag;
 
   abort_marked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       gs_abort_valid && !(ro_gs_release_valid && (ro_gs_release_tag == gs_abort_tag))
       |=> gs_tag_aborted[abort_tag_q]);
 
   aborted_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) (gs_tag_aborted & ~table_records) == 0);
+  assert property (@(posedge clk) disable iff (!on) (gs_tag_aborted & ~table_records) == 0);
 
   // window
   open_searches :
-  assert property (@(posedge clk) disable iff (!rst_n) gs_co_open |-> gs_co_valid && gs_co_search);
+  assert property (@(posedge clk) disable iff (!on) gs_co_open |-> gs_co_valid && gs_co_search);
 
   search_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) gs_co_search |-> gs_co_valid);
+  assert property (@(posedge clk) disable iff (!on) gs_co_search |-> gs_co_valid);
 
   // queue order, tags leave the head in commit order
   reg [TAG_W-1:0] order_tag  [0:BT_DEPTH-1];
@@ -164,10 +176,10 @@ module nh_gs_sva #(
   end
 
   queue_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> order_wr_q != order_rd_q);
+  assert property (@(posedge clk) disable iff (!on) head_pop |-> order_wr_q != order_rd_q);
 
   queue_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       head_pop |-> head_tag == order_tag[order_rd_q[TAG_W-1:0]]);
 
 endmodule
@@ -282,6 +294,16 @@ module nh_gs_table_sva #(
   input wire return_valid;
   input wire [CSLOT_W-1:0] return_slot;
 
+  // armed by the first reset
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   localparam OWED_W = BTCNT_W + 2;
 
   // shadow table
@@ -331,33 +353,33 @@ module nh_gs_table_sva #(
   // Commits alone take entries, so a tag that the free search offered stays
   // free until the commit, however late in the acceptance it comes.
   entry_allocated_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !commit_valid || !table_alloc[commit_tag]);
+  assert property (@(posedge clk) disable iff (!on) !commit_valid || !table_alloc[commit_tag]);
 
   // From the decision on, the free tag search has seen the previous commit.
   wire accept_late = (accept_state >= 3'd2) && (accept_state <= 3'd5);
 
   free_tag_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !accept_late || (free_valid && !table_alloc[commit_tag]));
 
   entry_map :
-  assert property (@(posedge clk) disable iff (!rst_n) table_records == alloc_q);
+  assert property (@(posedge clk) disable iff (!on) table_records == alloc_q);
 
   entry_holders :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       ((table_records | table_line | abort_hold) & ~table_alloc) == 0);
 
   entry_freed_unheld :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       (table_freed & (table_records | table_line | abort_hold | ~table_alloc)) == 0);
 
   entry_count :
-  assert property (@(posedge clk) disable iff (!rst_n) gs_rg_entries == BTCNT_W'($countones(
+  assert property (@(posedge clk) disable iff (!on) gs_rg_entries == BTCNT_W'($countones(
       table_alloc
   )));
 
   use_returned_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !gs_ct_release_valid || (owed_q[gs_ct_release_slot*OWED_W+:OWED_W] != 0));
 
   // The table counts the uses still to give back, one cycle after a release.
@@ -366,7 +388,7 @@ module nh_gs_table_sva #(
   generate
     for (k = 0; k < BT_DEPTH; k = k + 1) begin : g_entry
       entry_cslot_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!on)
           !alloc_q[k] || (entry_cslots[k*CSLOT_W+:CSLOT_W] == cslot_q[k*CSLOT_W+:CSLOT_W]));
     end
   endgenerate
@@ -374,25 +396,25 @@ module nh_gs_table_sva #(
   generate
     for (k = 0; k < CSLOT_N; k = k + 1) begin : g_cslot
       use_count :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!on)
           owed_q[k*OWED_W+:OWED_W] == uses[k*USES_W+:USES_W]
               + (return_valid && (return_slot == CSLOT_W'(k)))
               + (gs_ct_release_valid && (gs_ct_release_slot == CSLOT_W'(k))));
 
       use_count_bounded :
-      assert property (@(posedge clk) disable iff (!rst_n) owed_q[k*OWED_W+:OWED_W] <= BT_DEPTH + 1);
+      assert property (@(posedge clk) disable iff (!on) owed_q[k*OWED_W+:OWED_W] <= BT_DEPTH + 1);
     end
   endgenerate
 
   // abort broadcast
   abort_names_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) !gs_abort_valid || alloc_q[gs_abort_tag]);
+  assert property (@(posedge clk) disable iff (!on) !gs_abort_valid || alloc_q[gs_abort_tag]);
 
   abort_once_per_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) !gs_abort_valid || !aborted_q[gs_abort_tag]);
+  assert property (@(posedge clk) disable iff (!on) !gs_abort_valid || !aborted_q[gs_abort_tag]);
 
   aborted_map :
-  assert property (@(posedge clk) disable iff (!rst_n) gs_tag_aborted == aborted_q);
+  assert property (@(posedge clk) disable iff (!on) gs_tag_aborted == aborted_q);
 
   // An abort is taken once per burst and is then pending, picked, broadcast
   // or done, one stage at a time.
@@ -400,10 +422,10 @@ module nh_gs_table_sva #(
   wire [BT_DEPTH-1:0] sent = abort_hot;
 
   abort_taken_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) (abort_taken & ~table_alloc) == 0);
+  assert property (@(posedge clk) disable iff (!on) (abort_taken & ~table_alloc) == 0);
 
   abort_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ((abort_pending | picked) & ~abort_hold) == 0);
+  assert property (@(posedge clk) disable iff (!on) ((abort_pending | picked) & ~abort_hold) == 0);
 
   // every broadcast abort is counted, and a counted one that is not broadcast
   // names a burst whose records have all left
@@ -421,19 +443,19 @@ module nh_gs_table_sva #(
   end
 
   abort_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       gs_rg_abort_valid == count_valid_q && (!gs_abort_valid || gs_rg_abort_valid));
 
   abort_count_only_delivered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !gs_rg_abort_valid || gs_abort_valid || !alloc_q[count_tag_q]);
 
   abort_stages_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       ((abort_pending | (sent & alloc_q) | aborted_q) & ~abort_taken) == 0);
 
   abort_stages_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       ((abort_pending & (picked | sent | aborted_q)) | (picked & (sent | aborted_q)) |
        (sent & aborted_q)) == 0);
 
@@ -523,34 +545,44 @@ module nh_gs_name_sva #(
   input wire ro_gs_release_valid;
   input wire [TAG_W-1:0] ro_gs_release_tag;
 
+  // armed by the first reset
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   held_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) (table_held & ~table_alloc) == 0);
+  assert property (@(posedge clk) disable iff (!on) (table_held & ~table_alloc) == 0);
 
   // correlator
   name_co_event :
-  assert property (@(posedge clk) disable iff (!rst_n) !co_gs_evt_valid || table_held[co_gs_evt_tag]);
+  assert property (@(posedge clk) disable iff (!on) !co_gs_evt_valid || table_held[co_gs_evt_tag]);
 
   name_co_word :
-  assert property (@(posedge clk) disable iff (!rst_n) !co_ig_valid || table_held[co_ig_tag]);
+  assert property (@(posedge clk) disable iff (!on) !co_ig_valid || table_held[co_ig_tag]);
 
   // ingest
   name_ig_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !ig_gs_overflow_valid || table_held[ig_gs_overflow_tag]);
 
   name_ig_head :
-  assert property (@(posedge clk) disable iff (!rst_n) !ig_sc_head_valid || table_held[ig_sc_head_tag]);
+  assert property (@(posedge clk) disable iff (!on) !ig_sc_head_valid || table_held[ig_sc_head_tag]);
 
   // scheduler
   name_sc_load :
-  assert property (@(posedge clk) disable iff (!rst_n) !sc_dc_load_valid || table_held[sc_dc_load_tag]);
+  assert property (@(posedge clk) disable iff (!on) !sc_dc_load_valid || table_held[sc_dc_load_tag]);
 
   name_sc_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) !sc_ro_alloc_valid || table_held[sc_ro_alloc_tag]);
+  assert property (@(posedge clk) disable iff (!on) !sc_ro_alloc_valid || table_held[sc_ro_alloc_tag]);
 
   // reorder
   name_ro_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !ro_gs_release_valid || table_held[ro_gs_release_tag]);
 
 endmodule

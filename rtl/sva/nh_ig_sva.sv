@@ -33,6 +33,18 @@ module nh_ig_sva #(
 
   `include "nh_defs.vh"
 
+  // Checks wait for the unit's first reset, because until then its flops hold
+  // random start-up values. The flag keeps an else branch, which the Yosys
+  // frontend needs to read it as a flop with asynchronous load.
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   localparam COLUMN_LOG = GROUP_W - IWORD_W;
   localparam COLUMNS = 1 << COLUMN_LOG;
 
@@ -69,16 +81,16 @@ module nh_ig_sva #(
     for (k = 0; k < ING_SLOTS; k = k + 1) begin : g_slot
       for (c = 0; c < COLUMNS; c = c + 1) begin : g_column
         one_access :
-        assert property (@(posedge clk) disable iff (!rst_n) accesses(3'(k), c) <= 4'd1);
+        assert property (@(posedge clk) disable iff (!on) accesses(3'(k), c) <= 4'd1);
       end
 
       // A slot has at most one source in the open tile stage and in the write stage.
       one_source_open :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!on)
           sources_at(3'(k), ig_open_valid, ig_open_slot) <= 4'd1);
 
       one_source_write :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!on)
           sources_at(3'(k), ig_tile_valid, ig_tile_slot) <= 4'd1);
     end
   endgenerate
@@ -86,52 +98,52 @@ module nh_ig_sva #(
   generate
     for (k = 0; k < SOURCES; k = k + 1) begin : g_source
       write_filling :
-      assert property (@(posedge clk) disable iff (!rst_n) ig_tile_valid[k] |-> state_of(
+      assert property (@(posedge clk) disable iff (!on) ig_tile_valid[k] |-> state_of(
           ig_tile_slot[k*3+:3]
       ) == SLOT_FILL);
 
       merge_first :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!on)
           ig_open_merge[k] |-> ig_open_rtile[k*GROUP_W+:GROUP_W] == ig_open_first[k*GROUP_W+:GROUP_W]);
     end
   endgenerate
 
   read_admitted :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_ig_rd_valid |-> state_of(
+  assert property (@(posedge clk) disable iff (!on) dc_ig_rd_valid |-> state_of(
       dc_ig_rd_slot
   ) == SLOT_ADMIT);
 
   release_admitted :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_ig_release_valid |-> state_of(
+  assert property (@(posedge clk) disable iff (!on) dc_ig_release_valid |-> state_of(
       dc_ig_release_slot
   ) == SLOT_ADMIT);
 
   // free list
   alloc_free0 :
-  assert property (@(posedge clk) disable iff (!rst_n) ig_alloc_valid[0] |-> state_of(
+  assert property (@(posedge clk) disable iff (!on) ig_alloc_valid[0] |-> state_of(
       ig_alloc_slot0
   ) == SLOT_FREE);
 
   alloc_free1 :
-  assert property (@(posedge clk) disable iff (!rst_n) ig_alloc_valid[1] |-> state_of(
+  assert property (@(posedge clk) disable iff (!on) ig_alloc_valid[1] |-> state_of(
       ig_alloc_slot1
   ) == SLOT_FREE);
 
   alloc_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       ig_alloc_valid == 2'b11 |-> ig_alloc_slot0 != ig_alloc_slot1);
 
   alloc_takes :
-  assert property (@(posedge clk) disable iff (!rst_n) ig_alloc_valid[0] |=> state_of(
+  assert property (@(posedge clk) disable iff (!on) ig_alloc_valid[0] |=> state_of(
       $past(ig_alloc_slot0)
   ) == SLOT_FILL);
 
   // level
   level_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ig_sc_level == 4'($countones(ig_slot_busy)));
+  assert property (@(posedge clk) disable iff (!on) ig_sc_level == 4'($countones(ig_slot_busy)));
 
   level_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ig_sc_level <= $past(
+  assert property (@(posedge clk) disable iff (!on) ig_sc_level <= $past(
       ig_sc_level
   ) + 4'($countones(
       $past(ig_alloc_valid)
@@ -146,23 +158,23 @@ module nh_ig_sva #(
   endfunction
 
   head_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) ig_sc_head_valid |-> state_of(
+  assert property (@(posedge clk) disable iff (!on) ig_sc_head_valid |-> state_of(
       ig_sc_head_slot
   ) == SLOT_WAIT);
 
   head_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) ig_sc_head_valid |-> !older_waiting(
+  assert property (@(posedge clk) disable iff (!on) ig_sc_head_valid |-> !older_waiting(
       ig_sc_head_slot
   ));
 
   admit_head :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_ig_admit |-> ig_sc_head_valid);
+  assert property (@(posedge clk) disable iff (!on) sc_ig_admit |-> ig_sc_head_valid);
 
   generate
     for (k = 0; k < ING_SLOTS * ING_SLOTS; k = k + 1) begin : g_age
       if (k / ING_SLOTS < k % ING_SLOTS) begin : g_pair
         age_order :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!on)
             ig_slot_busy[k/ING_SLOTS] && ig_slot_busy[k%ING_SLOTS] |->
             older[k] != older[(k%ING_SLOTS)*ING_SLOTS+k/ING_SLOTS]);
       end
@@ -179,12 +191,22 @@ module nh_ig_place_sva (
     input wire [7:0] window_end
 );
 
+  // armed by the first reset
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   // A run is never empty and always fits in the window of four tiles.
   run_length :
-  assert property (@(posedge clk) disable iff (!rst_n) ig_run_valid |-> ig_run_len != 8'd0);
+  assert property (@(posedge clk) disable iff (!on) ig_run_valid |-> ig_run_len != 8'd0);
 
   window_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) ig_run_valid |-> window_end <= 8'd207);
+  assert property (@(posedge clk) disable iff (!on) ig_run_valid |-> window_end <= 8'd207);
 
 endmodule
 
@@ -276,6 +298,16 @@ module nh_ig_slots_sva #(
   input wire [TAG_W-1:0] ig_sc_head_tag;
   input wire [ING_SLOTS*TAG_W-1:0] ig_slot_tags;
 
+  // armed by the first reset
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   // shadow slots
   // A slot is pending from allocation until it is admitted or its burst is
   // aborted, and owned from admission until the decoder releases it.
@@ -342,29 +374,29 @@ module nh_ig_slots_sva #(
   genvar k;
 
   head_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !ig_sc_head_valid || pend_q[ig_sc_head_slot]);
 
   head_not_skipping :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !ig_sc_head_valid || !older_pending[ig_sc_head_slot]);
 
   head_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !ig_sc_head_valid || (ig_sc_head_tag == tag_q[ig_sc_head_slot*TAG_W+:TAG_W]));
 
   // ownership, and no slot freed while its codeword is pending or owned
   generate
     for (k = 0; k < ING_SLOTS; k = k + 1) begin : g_slot
       slot_busy_exactly :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!on)
           ig_slot_free[k] == !(pend_q[k] || own_q[k]));
 
       slot_single_owner :
-      assert property (@(posedge clk) disable iff (!rst_n) !(pend_q[k] && own_q[k]));
+      assert property (@(posedge clk) disable iff (!on) !(pend_q[k] && own_q[k]));
 
       slot_tag_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!on)
           !(pend_q[k] || own_q[k]) || (ig_slot_tags[k*TAG_W+:TAG_W] == tag_q[k*TAG_W+:TAG_W]));
     end
   endgenerate

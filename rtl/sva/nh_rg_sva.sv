@@ -22,6 +22,18 @@ module nh_rg_sva (
     input wire [927:0] rg_prof_active
 );
 
+  // Checks wait for the unit's first reset, because until then its flops hold
+  // random start-up values. The flag keeps an else branch, which the Yosys
+  // frontend needs to read it as a flop with asynchronous load.
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   localparam PRF_W = 116;
   localparam PRF_REG_COMMIT = 3'd5;
 
@@ -31,7 +43,7 @@ module nh_rg_sva (
   // The simulator does not abort an attempt when the reset arrives between its
   // two sampling edges, so properties whose consequent a reset can break
   // accept the reset there too.
-  default disable iff (!rst_n);
+  default disable iff (!on);
 
   // APB master rules
   apb_setup_to_access :
@@ -133,6 +145,16 @@ module nh_rg_onu_sva #(
     input wire [31:0] rd_data
 );
 
+  // armed by the first reset
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   localparam ONU_N = 1 << ONU_W;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam READ_DELAY = 4;
@@ -140,7 +162,7 @@ module nh_rg_onu_sva #(
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!on);
 
   function automatic [CNT_W-1:0] saturate(input [CNT_W-1:0] value, input [15:0] amount);
     reg [CNT_W+16:0] sum;
@@ -223,10 +245,20 @@ module nh_rg_field_sva #(
     input wire [ONU_W-1:0] onu_s2
 );
 
+  // armed by the first reset
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!on);
 
   // every event is written two cycles later, and every write had its event
   no_update_lost :
@@ -306,6 +338,16 @@ module nh_rg_cnt_sva (
     input wire [31:0] count
 );
 
+  // armed by the first reset
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
 
   reg seen_q;
@@ -328,15 +370,15 @@ module nh_rg_cnt_sva (
   end
 
   count_from_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) seen_q || (count == 32'd0));
+  assert property (@(posedge clk) disable iff (!on) seen_q || (count == 32'd0));
 
   count_steps_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !seen_q || clear_q || (count == count_q + {31'd0, count_en_q && (count_q != COUNT_MAX)}));
 
   // the event of the clearing write is counted after the clear
   count_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !seen_q || !clear_q || (count == {31'd0, count_en_q}));
 
 endmodule

@@ -46,13 +46,25 @@ module nh_ro_sva (
     input wire [  1:0] buf_count
 );
 
+  // Checks wait for the unit's first reset, because until then its flops hold
+  // random start-up values. The flag keeps an else branch, which the Yosys
+  // frontend needs to read it as a flop with asynchronous load.
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   localparam DESCS = 48;
   localparam TAGS = 128;
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!on);
 
   // admission only against the advertised resources
   alloc_within_resources :
@@ -236,10 +248,22 @@ module nh_ro_pages_sva (
     input wire         match_found
 );
 
+  // armed by the first reset
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); write_takes_free_page :
+  default disable iff (!on);
+
+  write_takes_free_page :
   assert property (dc_ro_wr_valid |-> next_found_q && page_free_q[next_page_q]);
 
   // a delivered page was written exactly once
@@ -339,6 +363,16 @@ module nh_ro_flow_sva #(
   input wire arec_valid;
   input wire discard_valid;
 
+  // armed by the first reset
+  reg armed_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
+
   // Every older complete descriptor can go first, with a record and at most
   // 1 << CWPAGE_W pages of beats each, and each reserved page can hold the
   // page memory for one cycle of unload writes. Selection and the take add
@@ -380,21 +414,21 @@ module nh_ro_flow_sva #(
   end
 
   record_in_index_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !record_fire || (record_index == expected_index));
 
   record_before_last :
-  assert property (@(posedge clk) disable iff (!rst_n) !record_fire || !last_q[out_tag]);
+  assert property (@(posedge clk) disable iff (!on) !record_fire || !last_q[out_tag]);
 
   release_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !ro_gs_release_valid || last_q[ro_gs_release_tag]);
 
   record_opens_packet :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_tvalid || (out_tuser == !in_packet_q));
+  assert property (@(posedge clk) disable iff (!on) !out_tvalid || (out_tuser == !in_packet_q));
 
   aborted_record_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !(out_tvalid && out_tuser && out_tdata[REC_ABORTED_BIT]) || out_tlast);
 
   // descriptors
@@ -428,14 +462,14 @@ module nh_ro_flow_sva #(
   end
 
   descriptor_single_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !sc_ro_alloc_valid || !desc_busy_q[ro_sc_next_desc]);
 
   descriptor_freed_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !fin_valid || desc_busy_q[fin_desc]);
+  assert property (@(posedge clk) disable iff (!on) !fin_valid || desc_busy_q[fin_desc]);
 
   pages_accounted :
-  assert property (@(posedge clk) disable iff (!rst_n) ro_sc_pages_free + reserved == RO_PAGES);
+  assert property (@(posedge clk) disable iff (!on) ro_sc_pages_free + reserved == RO_PAGES);
 
   // pages
   // Every page in use belongs to one page of one descriptor, and delivery
@@ -475,11 +509,11 @@ module nh_ro_flow_sva #(
   end
 
   page_single_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !dc_ro_wr_valid || ((page_wr_phys < RO_PAGES) && !page_busy_q[page_wr_phys]));
 
   page_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!on)
       !map_valid_q || (page_busy_q[map_rd_phys] &&
                        (page_desc_q[map_rd_phys*DESC_W+:DESC_W] == map_desc_q) &&
                        (page_index_q[map_rd_phys*CWPAGE_W+:CWPAGE_W] == map_page_q)));
@@ -509,7 +543,7 @@ module nh_ro_flow_sva #(
   generate
     for (d = 0; d < RO_DESC; d = d + 1) begin : g_desc
       delivery_progress :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!on)
           wait_q[d*WAIT_W+:WAIT_W] < WAIT_W'(PROGRESS_CYCLES));
     end
   endgenerate

@@ -81,12 +81,18 @@ module nh_sc_sva #(
   input wire [DEC_SLOTS-1:0] slot_ahead_q;
   input wire [DEC_SLOTS-1:0] slot_marked_q;
 
-  // Checks start at the first reset, because the values kept from the cycle
-  // before see the random start-up state of the flops.
-  reg reset_seen_q = 1'b0;
-  always @(posedge clk) reset_seen_q <= reset_seen_q || !rst_n;
+  // Checks wait for the unit's first reset, because until then its flops hold
+  // random start-up values, and so do the values kept here from the cycle
+  // before. The flag keeps an else branch, which the Yosys frontend needs to
+  // read it as a flop with asynchronous load.
+  reg armed_q = 1'b0;
 
-  wire on = rst_n && reset_seen_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else armed_q <= armed_q;
+  end
+
+  wire on = rst_n && armed_q;
 
   // The decoder can withdraw a free slot in the pulse cycle while its unload
   // queue is crowded, and the load still lands, so admission is checked
