@@ -138,7 +138,7 @@ class Rules:
     def reset(self):
         self.slots = [RuleSlot() for _ in range(DEC_SLOTS)]
         self.pool = 0
-        self.pending = []
+        self.pendings = {()}
         self.drr = {frozenset()}
         self.had_entry = set()
         self.window = None
@@ -236,7 +236,7 @@ class Rules:
                                          tag=cwd_field(s.load_cwd, "tag"),
                                          key=(cwd_field(s.load_cwd, "burst"), cwd_field(s.load_cwd, "idx")),
                                          islot=s.load_islot, load_cycle=cycle, last_bnd=cycle)
-            self.pending.append((cycle, "gain", s.credit))
+            self.pool_event((cycle, "gain", s.credit))
             self.admissions.append((cycle, dslot, self.slots[dslot].key))
 
         if len(self.samples) >= 3:
@@ -327,8 +327,8 @@ class Rules:
         return rivals
 
     def pool_bounds(self, pool_max):
-        grants = sum(1 for _, kind, _ in self.pending if kind == "grant")
-        gains = sum(amount for _, kind, amount in self.pending if kind == "gain")
+        grants = max(sum(1 for _, kind, _ in pending if kind == "grant") for pending in self.pendings)
+        gains = max(sum(amount for _, kind, amount in pending if kind == "gain") for pending in self.pendings)
         return self.pool - ONE_ITER * grants, min(pool_max, self.pool + gains)
 
     def decide(self, cycle, b, s):
@@ -358,7 +358,7 @@ class Rules:
             if not stop:
                 self.fail(cycle, f"slot {dslot} continued after a clean iteration {iters}")
             if iters < s.floor:
-                self.pending.append((cycle, "gain", ONE_ITER * (s.floor - iters)))
+                self.pool_event((cycle, "gain", ONE_ITER * (s.floor - iters)))
         elif iters < s.floor or slot.ahead:
             # iteration i + 1 is in the floor or was granted at the boundary before
             if stop and iters >= s.floor and iters >= s.cap:
@@ -389,7 +389,7 @@ class Rules:
                                  "grant ahead, where that iteration itself is decided")
             reason = self.request(cycle, dslot, slot, iters + 1, stop, levels, s, ahead=False)
         if stop and slot.ahead:
-            self.pending.append((cycle, "gain", ONE_ITER))
+            self.pool_event((cycle, "gain", ONE_ITER))
 
         self.decisions.append(Decision(cycle, dslot, slot.onu, slot.key, iters, clean, stop, reason, last))
         slot.count = iters
@@ -448,7 +448,7 @@ class Rules:
                 self.reset_exercised += 1
             self.set_drr(cycle, after)
             self.had_entry.add(onu)
-            self.pending.append((cycle, "grant", ONE_ITER))
+            self.pool_event((cycle, "grant", ONE_ITER))
             self.grants[onu] = self.grants.get(onu, 0) + 1
             return "granted"
 
@@ -513,7 +513,7 @@ class Rules:
             self.must_stop.pop(dslot, None)
             self.window = None
             if slot.ahead:
-                self.pending.append((cycle, "gain", ONE_ITER))
+                self.pool_event((cycle, "gain", ONE_ITER))
                 slot.ahead = False
             if slot.asking:
                 self.drop_if_idle(slot, maybe=True)
@@ -536,43 +536,50 @@ class Rules:
                 reached.add(value)
         return reached
 
+    def pool_event(self, event):
+        self.pendings = {pending + (event,) for pending in self.pendings}
+
     def match_pool(self, cycle, s):
         """Take the pool reading as some of the pending events applied.
 
         The events of one cycle need not show in one cycle, so any subset
-        can be the one applied. We prefer a subset that leaves out no event
-        older than one it takes, then the fewest events of the last two
-        cycles and then the most older ones, so that a credit lost to
-        saturation is taken as applied only once it is old or overtaken.
+        can be the one applied. A gain lost to saturation leaves the level
+        as it was, so we keep every subset that fits as a candidate and drop
+        a candidate only when it holds an event that has not shown for more
+        than three cycles.
         """
         seen = s.pool
         if seen > s.pool_max:
             self.fail(cycle, f"pool level {seen} above the maximum {s.pool_max}")
-        if len(self.pending) > 8:
-            self.fail(cycle, f"pool level {seen} has not followed {len(self.pending)} events")
-            self.pool, self.pending = seen, []
+        fewest = min(len(pending) for pending in self.pendings)
+        if fewest > 8:
+            self.fail(cycle, f"pool level {seen} has not followed {fewest} events")
+            self.pool, self.pendings = seen, {()}
             return
-        best = None
-        for mask in range(1 << len(self.pending)):
-            chosen = [event for bit, event in enumerate(self.pending) if (mask >> bit) & 1]
-            if seen not in self.pool_after(self.pool, chosen, s.pool_max):
+
+        fitting = set()
+        for pending in self.pendings:
+            if len(pending) > 8:
                 continue
-            young = sum(1 for when, _, _ in chosen if when >= cycle - 1)
-            latest = max((when for when, _, _ in chosen), default=-1)
-            skipped = sum(1 for bit, (when, _, _) in enumerate(self.pending) if not (mask >> bit) & 1 and when < latest)
-            score = (-skipped, -young, len(chosen) - young)
-            if best is None or score > best[0]:
-                best = (score, mask)
-        if best is None:
-            self.fail(cycle, f"pool level {seen}, expected {self.pool} with pending events {self.pending}")
-            self.pool, self.pending = seen, []
+            for mask in range(1 << len(pending)):
+                chosen = [event for bit, event in enumerate(pending) if (mask >> bit) & 1]
+                if seen in self.pool_after(self.pool, chosen, s.pool_max):
+                    fitting.add(tuple(event for bit, event in enumerate(pending) if not (mask >> bit) & 1))
+        if not fitting:
+            shown = min(self.pendings, key=len)
+            self.fail(cycle, f"pool level {seen}, expected {self.pool} with pending events {list(shown)}")
+            self.pool, self.pendings = seen, {()}
             return
-        self.pool = seen
-        self.pending = [event for bit, event in enumerate(self.pending) if not (best[1] >> bit) & 1]
-        stale = [event for event in self.pending if event[0] < cycle - 3]
-        if stale:
+
+        live = {pending for pending in fitting if all(when >= cycle - 3 for when, _, _ in pending)}
+        if not live:
+            stale = min(([event for event in pending if event[0] < cycle - 3] for pending in fitting), key=len)
             self.fail(cycle, f"pool level {seen} does not show the events {stale}")
-            self.pending = [event for event in self.pending if event not in stale]
+            live = {tuple(event for event in pending if event[0] >= cycle - 3) for pending in fitting}
+        if len(live) > MAX_BRANCHES:
+            self.fail(cycle, f"checker: {len(live)} candidate pool histories")
+            live = set(sorted(live, key=len)[:MAX_BRANCHES])
+        self.pool, self.pendings = seen, live
 
     # high-water mark
     def take_mark(self, cycle, dslot, iters):
