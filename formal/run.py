@@ -61,9 +61,13 @@ def prepare(tree, fault=None):
 
 def sby(tree, task):
     """Run one task; returns sby's status word and its summary lines."""
-    with open(tree / "formal" / f"{task}.log", "w") as log:
-        subprocess.run(["sby", "-f", SBY, task], cwd=tree / "formal", stdout=log, stderr=subprocess.STDOUT)
+    # Each task gets its own folder and with it its own status database. The
+    # default shares one database between the tasks of a file, and a task
+    # started with -f deletes it under a task that runs beside it.
     work = tree / "formal" / f"{Path(SBY).stem}_{task}"
+    with open(tree / "formal" / f"{task}.log", "w") as log:
+        subprocess.run(["sby", "-f", "-d", work.name, SBY, task], cwd=tree / "formal", stdout=log,
+                       stderr=subprocess.STDOUT)
     status = (work / "status").read_text().split() if (work / "status").exists() else []
     lines = (work / "logfile.txt").read_text().splitlines() if (work / "logfile.txt").exists() else []
     summary = [line.split("summary: ", 1)[1] for line in lines if "summary: " in line]
