@@ -58,13 +58,13 @@ module nh_gs_sva #(
   input wire gs_rg_reject;
 
   // Checks wait for the unit's first reset, because until then its flops hold
-  // random start-up values. The flag keeps an else branch, which the Yosys
-  // frontend needs to read it as a flop with asynchronous load.
+  // random start-up values. The flag is set at a clock edge inside the reset,
+  // because the prove flow of the pdr engine turned an asynchronous set of it
+  // into a latch and left every property vacuous.
   reg armed_q = 1'b0;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk) begin
     if (!rst_n) armed_q <= 1'b1;
-    else armed_q <= armed_q;
   end
 
   wire on = rst_n && armed_q;
@@ -297,9 +297,8 @@ module nh_gs_table_sva #(
   // armed by the first reset
   reg armed_q = 1'b0;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk) begin
     if (!rst_n) armed_q <= 1'b1;
-    else armed_q <= armed_q;
   end
 
   wire on = rst_n && armed_q;
@@ -548,9 +547,8 @@ module nh_gs_name_sva #(
   // armed by the first reset
   reg armed_q = 1'b0;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk) begin
     if (!rst_n) armed_q <= 1'b1;
-    else armed_q <= armed_q;
   end
 
   wire on = rst_n && armed_q;

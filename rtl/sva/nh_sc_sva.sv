@@ -87,9 +87,8 @@ module nh_sc_sva #(
   // read it as a flop with asynchronous load.
   reg armed_q = 1'b0;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk) begin
     if (!rst_n) armed_q <= 1'b1;
-    else armed_q <= armed_q;
   end
 
   wire on = rst_n && armed_q;
