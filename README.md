@@ -123,7 +123,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Delimiter misses at sign-bit error rate 1e-2 (target 4: at most 10 in 10,000) | 0 in 10,000 bursts (64-bit delimiter, `max_err` 8, 4-word window), on an earlier tree with the same correlator | `make delineation SEED=4` |
 | False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000, on the same earlier tree | `make delineation SEED=4` |
 | Fixed point against floating normalized min-sum at FER 1e-2 (target 3: within 0.25 dB) | 0.117 dB (3.048 against 2.931 dB Eb/N0, rate-0.81 code at `Z = 256`, 20,000 codewords per point, 16 iterations) | `make accuracy` |
-| Tests in the CI list | 59 passed, 0 failed, 3 known failures (listed below) at seed 1: TLM self-check, model self-tests, 54 top-level tests, the correlator, decoder, scheduler and per-ONU counter unit testbenches and two decoder turnaround measurements | `make test` |
+| Tests in the CI list | 63 passed, 0 failed, 2 known failures (listed below) at seed 1: TLM self-check, model self-tests, 55 top-level tests, the correlator, decoder, scheduler and per-ONU counter unit testbenches, and the decodes of the two decoder turnaround runs, whose turnaround figures are the two known failures | `make test` |
 | Target 1 operating point: the Eb/N0 at which the burst mix, each codeword decoded on its own, averages the most iterations without going above 8 | 3.10 dB at `Z = 256` (8.69, 7.88 and 7.28 iterations at 3.05, 3.10 and 3.15 dB over 1,000 bursts) | `make operating-point` |
 | Target 1, line rate at minimum guard, a quarter of the bursts short, 3.10 dB, sink always ready (target: no codeword dropped or stopped by the high-water mark, at up to 8 iterations on average, at `ZMAX=256`) | 1,140 codewords in 200 bursts (53 short), none dropped, none stopped, 7.88 iterations on average (7.91 when each is decoded on its own), 30 failed | `make target1` |
 | Target 2, 4 noisy ONUs of 32 at 2.0 dB, quiet ones at 3.15 dB, line at 0.965 words per cycle (target: quiet codewords bit-exact and within 1,500 cycles at `ZMAX=256`) | 496 of 496 quiet codewords match their isolated decode, at most 903 cycles (mean 642) from the last coded bit to the last beat | `make target2` |
@@ -132,10 +132,10 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Forced stops at full size, `Z = 256` codewords of the 12-row code at the full line rate, and a 64-column code at `Z = 256` | the two overflow tests pass with no overflow, and `test_sched_stop_per_lift` stops exactly one codeword below the floor for each codeword that lifts the ingest level to the high-water mark, 8 of 8 over its eight spacings | `make forced-stops-256` |
 | Ingest write path over every geometry class at `ZMAX=64` (a cycle model of the cut and the four run sources) | 194,878 geometries, every transmitted position written exactly once, no slot fed by two sources in a cycle; each of 3 deliberate faults of the model caught | `make ingest-sweep` |
 | Shortening sweep over every RAM offset at the top level | passes | `make test TESTS=test_shortening_sweep_full` |
-| RTL coverage over the CI list (target: 90 % of lines and branches) | 100 % of lines (2,334) and branches (814) that remain after the exclusions: checker files, macro models and library wrappers, and 7 lines each with its reason (four state defaults, paths of a codeword under one word, the scheduler's boundary while loading). All 11 cover points of the test plan with every bin, the high-water case with noisy codewords in all four decoder slots among them, and the checkers' cover properties | `make coverage` |
-| Formal proofs | 17 of 17 runs pass, 507 s on 2 cores in the CI run below (16 of 16 in 216 s before `dc_progress` was added): the proofs of ingest slots, the burst table (with the naming of free entries), the global counters and the per-ONU counters unbounded; reorder order and owners bounded to 18 cycles, its progress to 30, code slot uses in the sequencer to 40, decoder slot control and message banks to 30, scheduler to 24, code table uses to 30; 6 cover runs reached. 24 of 24 planted faults caught. After the decoder's push budget was added, `dc_ctl` passed again in 654 s of wall time on a shared core (96 s of CPU time), and `dc_progress` (push budget and held codewords, 4-row codes, bounded to 56 cycles) in 193 s alone on one core. Both of its planted faults were caught, `one_codeword_per_slot` at step 41 and `push_within_budget` at step 50 (483 s and 633 s, two on one core). The other planted faults were not run again | `make formal`, `make formal-faults` |
+| RTL coverage over the CI list (target: 90 % of lines and branches) | 100 % of lines (2,338) and branches (818) that remain after the exclusions: checker files, macro models and library wrappers, and 6 lines each with its reason (four state defaults and the paths of a codeword under one word). All 11 cover points of the test plan with every bin, the high-water case with noisy codewords in all four decoder slots among them, and the checkers' cover properties | `make coverage` |
+| Formal proofs | 17 of 17 runs pass, 202 s on 2 cores in the CI run below: the proofs of ingest slots, the burst table (with the naming of free entries), the global counters and the per-ONU counters unbounded; reorder order and owners bounded to 18 cycles, its progress to 30, code slot uses in the sequencer to 40, decoder slot control and message banks to 30, the decoder's push budget and held codewords on 4-row codes to 56, the scheduler to 24, code table uses to 30; 6 cover runs reached. 27 of 27 planted faults caught | `make formal`, `make formal-faults` |
 | Decoder and scheduler checkers against planted faults | 18 of 19 faults stopped by an assertion of the bound checkers, 1 missed, on the tree before the scheduler checker was rewritten on ports. Its 12 scheduler faults again after the rewrite: 11 caught, the same one missed | `make checker-faults` |
-| Mutants (30 rows, deliberate test bugs) | 22 killed, 7 proved equivalent and not simulated, 1 survivor waived with its reason (M33, listed below), 0 not counted, 706 s on 2 cores. M01, M12, M13, M14 and M19 stop the line, and each runs a shorter test that ends on its cycle watchdog. Three rows left the table because their lines left with the ingest engines and the per-ONU counter queue, and a later draw added M33 to M35 | `make mutants` |
+| Mutants (30 rows, deliberate test bugs) | 22 killed, 7 proved equivalent and not simulated, 1 survivor waived with its reason (M33, listed below), 0 not counted, 333 s on 2 cores in the CI run below. M01, M12, M13, M14 and M19 stop the line, and each runs a shorter test that ends on its cycle watchdog | `make mutants` |
 | Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 195 s | `make equiv` |
 | Gate-level reset from X in Icarus, every unit, decoder part and ingest engine as its netlist at `ZMAX=64` (the 15 netlists below, column slices, check-node groups, `nh_dc` and `nh_top` at RTL), on this tree | 0 unknown control outputs in the 32 cycles after reset. Icarus compiled for 15 minutes (8.0 GB) and simulated for 92 s, 16.6 minutes in all on two shared cores | `make gl-reset` |
 | Gate-level netlists at `ZMAX=64` on this tree, synthesized one at a time | `nh_dc_msg` 19,822 cells, `nh_dc_load` 28,074, `nh_dc_unload` 35,068, `nh_dc_ctl` 16,151, `nh_co` 100,764, `nh_gs` 66,674, `nh_ro` 70,468, `nh_rg` 43,127, `nh_ct` 7,586, `nh_sc` 3,976, `nh_ig` 18,122, `nh_ig_place` 18,599, `nh_ig_write` 43,222, `nh_ig_open` 27,649 and `nh_ig_rd` 22,227, 521,529 in all with each module counted once. Eight of them were made on one shared core, where Yosys took from 1.4 minutes (`nh_dc_load`) to 13.4 minutes (`nh_ro`). The correlator was split into nine groups after that, so `nh_co` was made again with `nh_sc` and the ingest parts in a second run of 20 minutes on two shared cores (9.8 minutes for `nh_co`, 4.6 for `nh_ig_write` and at most 1.4 for each of the others) | `make gl-netlists` |
@@ -143,8 +143,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | `test_burst_mix` with `nh_ig` and its four `nh_ig_place` in gates (92,479 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 39 minutes on a shared core and the test runs in 84 s | `make gl-test-ingest` |
 | `test_burst_mix` with `nh_co` and `nh_gs` in gates (167,438 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 21 minutes on two shared cores (830 s in Verilator and 452 s of C++, 1,714 s of CPU time, 3.5 GB) and the test runs in 26 s | `make gl-test-line` |
 | `test_burst_mix` with `nh_ro`, `nh_rg`, `nh_ct` and `nh_sc` in gates (125,157 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 11 minutes on two shared cores (371 s in Verilator and 313 s of C++, 985 s of CPU time, 2.5 GB) and the test runs in 18 s | `make gl-test-output` |
-| `bash .ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` | 60.4 minutes (3,624 s), exit 0, with the machine's other cores running layout and gate-level synthesis: `make test` 2,372 s with `make lint` (2,143 s) and then `make elab` (292 s) beside it, then `make formal` 507 s beside `make coverage` 5 s, then `make mutants` 706 s. The tree measured differs from this one only in documents, in how `test_reset_held_access`, a listed failing test, drives its held write, and in the function through which the decoder and scheduler unit testbenches read outputs (both run again and unchanged in result). The top-level model took 854 s to build and the decoder unit model 584 s, both beside lint | |
-| `bash .ci/run` on a clean clone with an empty HOME, 8 cores, on an earlier tree, before the mutant models reused the test run's objects | 21 minutes (1,265 s), exit 0: `make test` 298 s with `make lint` (759 s) and `make elab` (182 s) beside it, then `make formal` 191 s beside `make coverage` 2 s, then `make mutants` 755 s | |
+| `bash .ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` | 28.0 minutes (1,677 s), exit 0, with the machine's other cores running a layout and other simulations: `make test` 1,120 s with `make lint` (879 s) and then `make elab` (156 s) beside it, then `make formal` 202 s beside `make coverage` 3 s, then `make mutants` 333 s. The top-level model took 180 s to build. Lint at `ZMAX=256` takes the most memory (7.3 GB) | |
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
 (ideal clocks, no buffering, no wire load, 972 ps assumed on each unit's
@@ -243,14 +242,13 @@ laid out, so no run repairs the two hold figures (see the known issues).
 
 | Issue | Reason or figure |
 | --- | --- |
-| CI on 2 cores | `bash .ci/run` took 60.4 minutes under `taskset -c 0,1`, against the 60 minutes asked of it and the half hour that CI aims at (77 minutes in the run before). `make test` is 2,372 s of it, and its two largest model builds (854 s and 584 s) share the two cores with lint at `ZMAX=256` (see below). In a top-level test about three quarters of the process time is spent in the Verilator model, so faster testbench code halved the decoder unit tests' CPU time but moved the top-level tests by 20 % at most. The 8-core figure was not measured on this tree, because the other cores ran layout |
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround_figure`, a listed failing result). Converged codewords and forced stops are decided at the boundary and cost 24, and 28 once in 36 (`dc_turnaround_decided_figure`, a listed failing result). The decode of every codeword of both runs is checked against the model as `dc_turnaround` and `dc_turnaround_decided`, which pass |
 | Target 1 failures at its operating point | At 3.10 dB, 30 of the 1,140 codewords end failed, against about 4 that the model does not converge within the cap when each is decoded on its own. The others are refused extra iterations by the shared pool at full load. The target counts no dropped codeword, and none is dropped |
 | The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree |
 | Reorder delivery at `ZMAX=64` is slower than the line for full codewords | A page holds two output beats at `ZMAX=64`, and the unload writes, which win the page memory port, stall delivery for about 12 cycles per codeword. Reorder then delivers one `Z = 64` codeword of the 12-row code about every 39 cycles (27 beats and the stall), while the full line rate brings one every 30 cycles within a burst. With the sink always ready, the traffic of `test_reset_midtraffic` (any four consecutive codewords at least 87 cycles apart, inside the forced-stop limit) held all but one of the 144 pages (13 per codeword) from about 600 cycles after its first codeword on, left two of the four decoder slots idle on average, and 80 bursts overflowed in 40,000 cycles. These figures come from one run at seed 3 with a probe of the nets between units that is not in the tree, and `ZMAX=256` was not run. The test's own sink is ready in about 60 % of cycles, below the 89 % that the interface asks for, so its overflows are allowed. At seeds 2 and 3 they set in before the test finds a cycle with a codeword in every stage, and the test ends on its cycle watchdog (`make test TESTS=test_reset_midtraffic SEED=3`) |
 | The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate |
 | Synthesis is before placement and partly dated | `make synth` was not run on this tree. The table's figures are before placement, with negative hold wherever a port or flop drives a flop or macro directly. `nh_dc`, `nh_top`, `nh_co`, `nh_ro`, `nh_ct` and `nh_sc` were timed over earlier models. The control unit's `p1_slot` drives the 64 column slices unbuffered (fanout 65, 3.3 ns slew) in synthesis, and its layout, which drives the load of those 65 inputs, meets every check. `make synth` from a clean tree takes hours one job at a time |
-| Layout is incomplete | Five modules of `make pnr` have been through the whole flow with the port loads, driving cells, output hold and reset checks of the current constraints, and each passes every check: the column slice, the decoder control, the check node, the scheduler and the sequencer's line unit. The message memory (69,750 cells and 44 macros, without the global placer's routability mode) finished placement, clock tree and global routing for the first time, with no overflow and +387 ps of setup and +10.1 ps of hold at global route, but its detailed routing passed 13 GB in its first pass and was stopped for memory. The load engine, on a die sized for its pins (1.2 % utilization), spent 90 minutes in the timing-driven buffering of global placement in an earlier run without an end in sight and was stopped. The unload engine, the ingest parts, `nh_rg_onu`, `nh_ct`, the other sub-modules of `nh_gs` and `nh_ro`, and the correlator's group have not been run. `nh_gs` (66,674 cells) and `nh_ro` (70,468) are past the 60,000 cells that one run routes here, so only their sub-modules are listed, and their own logic, the rest of `nh_co` (about 27,000 cells) and the own logic of `nh_ig`, `nh_dc`, `nh_rg` and `nh_top` are in no run |
+| Layout is incomplete | Five modules of `make pnr` have been through the whole flow with the port loads, driving cells, output hold and reset checks of the current constraints, and each passes every check: the column slice, the decoder control, the check node, the scheduler and the sequencer's line unit. The message memory (69,750 cells and 44 macros, without the global placer's routability mode) was run twice. In the second run placement, clock tree and global routing finished with no overflow and +387 ps of setup at global route, and detailed routing on two threads brought its violations from 17,573 to 4 in six passes and to 1 within the seventh, at 18.7 GB of peak memory after 2.5 hours, when it was killed for memory beside other builds. The first run was stopped at 13 GB in its first pass. The load engine, on a die sized for its pins (1.2 % utilization), spent 90 minutes in the timing-driven buffering of global placement in an earlier run without an end in sight and was stopped. The unload engine, the ingest parts, `nh_rg_onu`, `nh_ct`, the other sub-modules of `nh_gs` and `nh_ro`, and the correlator's group have not been run. `nh_gs` (66,674 cells) and `nh_ro` (70,468) are past the 60,000 cells that one run routes here, so only their sub-modules are listed, and their own logic, the rest of `nh_co` (about 27,000 cells) and the own logic of `nh_ig`, `nh_dc`, `nh_rg` and `nh_top` are in no run |
 | Reset release hold before placement | `make syn-reset` fails at the fast corner before placement: hold from the synchronizer into the release registers is -4.5 ps and removal at the two input flops of `nh_top` that its own release register clears is -22.2 ps, both flop-to-flop paths with ideal clocks and no hold buffering. Setup, recovery and every unit register's arrival at its unit's `rst_n` pass at both corners. `nh_top` is not laid out, so no run repairs them |
 | Gate-level test is partial | On this tree all 15 netlists have been synthesized, `make gl-reset` passes with every one of them in, and the `decoder`, `line`, `output` and `ingest` groups of `test_burst_mix` pass at seed 1. The `ingest-write` group (`nh_ig_write`, `nh_ig_open`, `nh_ig_rd`, 93,098 cells) has never run. The column slices, check-node groups, `nh_dc`'s own wiring and `nh_top` stay at RTL, the bound checkers are left out, and Verilator uses the harness's own flop models, because it cannot read the PDK's flop tables. One model with every netlist would need about 15 GB. The build of one model with all 185,577 cells of ingest passed 3.4 GB and was terminated (signal 15) after 58 minutes in Verilator, so ingest is tested in two groups |
 | The ingest write path's bound is shown on a model | `make ingest-sweep` checks a cycle model of the cut and the four run sources, not the RTL, and sweeps codes with `K` up to 160 after reducing puncturing of 64 or more to a swept case. Longer codes and the mapping of tiles to RAM words at `ZMAX` 128 and 256 are covered by the RTL tests (the shortening sweeps, the lane offsets, the forced stops at full size) and by the ingest checker's assertions in every test, not exhaustively |
@@ -264,6 +262,7 @@ laid out, so no run repairs the two hold figures (see the known issues).
 | Checker weaknesses | In `make checker-faults` a scheduler fault that issues admissions in back-to-back cycles is not caught: the second command is dropped at the head check, so nothing is seen at the ports, and it is not proved equivalent. The decoder unit test `test_abort_train_unload_queue` does not reach its crowded queue at `ZMAX=16` and runs at 64 only |
 | Hangs are bounded in simulated time only | Every cocotb test of `dv/tests` and of the unit testbenches fails with a message that names the cycle watchdog once its simulated time passes a bound in clock cycles (`CYCLE_LIMITS` in each test file). Each bound is about three times the test's simulated time at seed 1 and CI's sizes, scaled by `ZMAX`/64 and, where a test reads them, by its bursts, ONUs or noise windows. The bounds at other seeds and at the sizes of `make target1`, `make target2`, `make forced-stops-256`, `make delineation`, `dc_unit_z256` and `test_shortening_sweep_full` are derived, not measured. The top-level drain also ends its test after 200,000 cycles. The decoder and scheduler unit testbenches' own waits still record an error and go on, so there the test's bound ends the run. A hang in which simulated time stops (a testbench loop that never awaits, or a model that never settles) is not bounded, because `make test` sets no wall-clock limit. The TLM self-check, the model tests, the ingest sweep and `make accuracy` run no simulator and have no bound. With the sink held not ready in a copy of the testbench, `test_abort_causes` failed on the watchdog at 18,000 cycles. Every test of the CI list passes with the bounds at seed 1 (`make test`), the reset tests at seeds 1 to 8 except `test_reset_midtraffic` at seeds 2 and 3 (listed below), and the unit testbenches at seeds 1 and 6 but for the case listed below. Mutants M01, M12, M13, M14 and M19, which stop the line, end on the watchdog |
 | Forced stops in the random tests | Seventeen tests, among them `test_burst_mix`, `test_short_burst_stress`, `test_stats_random_mix` and the shortening sweep, let every ONU stop below `SC_FLOOR`, and their scoreboard takes a failed codeword below the floor at any time without checking that the ingest level stood at `SC_HIGH_MARK`. The directed tests (`test_high_water`, `test_sched_high_mark`, `test_noisy_onu`, `test_target1_line_rate`) check when a forced stop may happen. Found by reading the testbench |
-| Unit testbenches at `SEED=6` | The unit testbenches of `nh_co`, `nh_dc`, `nh_sc` and `nh_rg` start like the top-level environment, with `rst_n` falling before the first clock edge. `make test-co`, `make test-sc`, `make test-rg` and `make test-dc` pass at `SEED=1`, and all but `make test-dc` at `SEED=6`. There the decoder's `test_abort_train_unload_queue` fails its stimulus check (no stop met a crowded unload queue), as it does with the old start, so the seed decides it and not the reset. Other seeds were not run |
+| Unit testbenches at `SEED=6` and `SEED=7` | The unit testbenches of `nh_co`, `nh_dc`, `nh_sc` and `nh_rg` start like the top-level environment, with `rst_n` falling before the first clock edge. `make test-co`, `make test-sc`, `make test-rg` and `make test-dc` pass at `SEED=1`, and all but `make test-dc` at `SEED=6`. There the decoder's `test_abort_train_unload_queue` fails its stimulus check (no stop met a crowded unload queue), as it does with the old start, so the seed decides it and not the reset. At `SEED=7` the scheduler's `test_random_many_onus` fails a high-water check (slot 2 not stopped at cycle 7,774 with the ingest level at 8 and the mark at 5), which it passed before the scheduler counted a load until its ingest slot is released. The testbench's stand-in for the decoder releases the ingest slot of a load aborted in flight later than the decoder does, which is a likely cause, but it has not been settled whether the design or the testbench is wrong. Other seeds were not run |
+| Top-level failures at other seeds | The CI list was run at seeds 2, 3 and 4 on the tree before the checkers' arming flag moved to a clock edge. Besides `test_reset_midtraffic` at seeds 2 and 3 (listed above), two tests fail at seeds 3 and 4. `test_abort_in_payload` finds a codeword after the held packet of a collision delivered and not aborted (case 0, codeword 2 of ONU 60). `test_reject_short_codeword` finds a codeword of the last accepted burst recorded as failed after 2 iterations, which the model decodes in 3 (ONU 62, codeword 1). Both fail in the same way at seed 3 on the tree before the current scheduler and reset release, and their causes have not been found (`make test TESTS=test_abort_in_payload SEED=3`) |
 | Formal proofs are bounded in reorder, the decoder, the scheduler and the code table | Reorder is bounded to 18 cycles (about two codewords per burst), decoder control to 30, the scheduler to 24 and the code table to 30. `pdr` and k-induction did not close the last three. The decoder's push budget is bounded to 56 cycles on 4-row codes (`dc_progress`), which reaches the whole budget (45 counted cycles) only of codewords loaded in the first few cycles that run one iteration; at 50 cycles it reached none and missed its planted fault. The budget also leaves out the cycles in which a slot waits for load or unload, whose own progress is not proved. On an announced last iteration (reached at about 40 cycles) the proofs check only the push budget and the count of held codewords, and load writes apart from old rows, one push per load and a load only after the push are checked there in simulation only. Some assumptions of the proof environments are not checked by an assertion (listed in `doc/formal.rst`). `ro_flow` passed its 600-second limit once under load and passed alone. Not proved: the ingest cut and write path, the correlator, the column slices, the check-node groups, load and unload |
 | Coverage limits | The report excludes, each with its reason in `dv/coverage_check/exclusions.csv`, four state-register defaults, and the paths of a non-last codeword shorter than one word (acceptance refuses it). Toggle and expression coverage are not collected, and code that elaborates only at other `ZMAX` values is not measured. |
