@@ -276,14 +276,16 @@ class Rules:
         """
         least = most = 0
         for slot in self.slots:
-            if slot.state == "run":
+            # An aborted slot whose load is still in flight counts for the
+            # load and again for its stop, because each frees an ingest slot.
+            if slot.state in ("run", "aborted"):
                 age = cycle - slot.load_cycle
                 released = slot.release_cycle
                 if age >= LOADING_SLACK - 1 and (released is None or cycle <= released):
                     least += 1
                 if age >= -1 and (released is None or cycle <= released + LOADING_SLACK):
                     most += 1
-            else:
+            if slot.state != "run":
                 most += 1
                 if slot.state in ("stopped", "announced") and 0 <= cycle - slot.stop_cycle <= STOPPING:
                     least += 1
