@@ -3,8 +3,8 @@
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-TESTS = ["test_admission", "test_admission_meets_abort", "test_floor_and_cap", "test_pool_accounting",
-         "test_soft_mark", "test_high_mark", "test_high_mark_after_refusals", "test_high_mark_long_load",
+TESTS = ["test_admission", "test_admission_meets_abort", "test_floor_and_cap", "test_pool_accounting", "test_soft_mark",
+         "test_high_mark", "test_high_mark_after_refusals", "test_high_mark_long_load", "test_high_mark_aborted_load",
          "test_fairness", "test_fairness_quantum", "test_deficit_reset", "test_announce_cap",
          "test_announce_pool_empty", "test_announce_soft_mark", "test_announce_round_robin", "test_announce_refund",
          "test_reset_mid_traffic", "test_random_busy_line", "test_random_tight_pool", "test_random_many_onus"]

@@ -34,6 +34,7 @@ CYCLE_LIMITS = {
     "test_high_mark": 7_000,
     "test_high_mark_after_refusals": 2_300,
     "test_high_mark_long_load": 28_000,
+    "test_high_mark_aborted_load": 18_000,
     "test_fairness": 2_900,
     "test_fairness_quantum": 2_600,
     "test_deficit_reset": 5_400,
@@ -67,6 +68,12 @@ INPUTS = ["rst_n", "ig_sc_head_valid", "ig_sc_head_slot", "ig_sc_head_cwd", "ig_
 LOAD_TIME = 19
 FIRST_ROW = 24
 ROW_AFTER_RELEASE = FIRST_ROW - LOAD_TIME
+
+# An aborted load stops reading and releases its ingest slot once the reads
+# in flight have landed, at most five cycles after the abort. A load that has
+# not started by then releases three cycles after the load before it.
+ABORT_RELEASE = 5
+QUEUED_ABORT_RELEASE = 3
 
 # An announced last iteration frees its slot this many cycles before the
 # boundary it does not report.
@@ -244,6 +251,7 @@ class Decoder:
         self.unload_stall = 0
         self.releases = {}
         self.last_release = 0
+        self.released = 0
 
     def observe(self, s, cycle):
         b = self.bench
@@ -271,13 +279,27 @@ class Decoder:
                 slot.codeword.announced = slot.final
             else:
                 self.end(slot, cycle, cycle + 1)
-        for dslot, slot in enumerate(self.slots):
-            if slot.state == "run" and (s.aborted >> slot.codeword.tag) & 1 and not (
-                    dslot in self.asked.values()):
-                slot.codeword.outcome = "aborted in decoder"
-                slot.codeword.iters = slot.count
-                # a load in progress runs to its release before the slot is free again
-                self.finish(slot, max(cycle + 6, slot.codeword.release_cycle + 1))
+        aborted = [slot for dslot, slot in enumerate(self.slots)
+                   if slot.state == "run" and (s.aborted >> slot.codeword.tag) & 1 and dslot not in self.asked.values()]
+        # loads in the order they release
+        for slot in sorted(aborted, key=lambda slot: slot.codeword.release_cycle):
+            slot.codeword.outcome = "aborted in decoder"
+            slot.codeword.iters = slot.count
+            self.abort_load(slot.codeword, cycle)
+            self.finish(slot, max(cycle + 6, slot.codeword.release_cycle + 1))
+
+    def abort_load(self, codeword, cycle):
+        """Bring the release of an aborted load forward to the latest cycle in which the decoder gives it."""
+        planned = codeword.release_cycle
+        if planned <= cycle:
+            return
+        before = max((when for when in self.releases if when < planned), default=self.released)
+        release = min(planned, max(cycle + ABORT_RELEASE, before + QUEUED_ABORT_RELEASE))
+        if release < planned:
+            self.releases[release] = self.releases.pop(planned)
+            codeword.release_cycle = release
+            if self.last_release == planned:
+                self.last_release = release
 
     def end(self, slot, cycle, free_at):
         codeword = slot.codeword
@@ -297,6 +319,7 @@ class Decoder:
         if cycle in self.releases:
             b.drive("dc_ig_release_valid", 1)
             b.drive("dc_ig_release_slot", self.releases.pop(cycle))
+            self.released = cycle
         else:
             b.drive("dc_ig_release_valid", 0)
         for slot in self.slots:
@@ -906,6 +929,57 @@ async def test_high_mark_long_load(dut):
                f"stimulus: the load after the forced stop released its ingest slot "
                f"{first.release_cycle - first.admit_cycle} cycles after its command")
         bench.log.info(f"loads of {load_time} cycles: iterations {final_iters(running + waiting)}")
+    bench.finish()
+
+
+@bounded(CYCLE_LIMITS)
+async def test_high_mark_aborted_load(dut):
+    """An aborted slot whose load is still in flight counts twice against the high-water mark."""
+    budget = Budget(floor=30, cap=30, credit=0, soft=15, high=3)
+    bench = await start(dut, "high_mark_aborted_load", budget)
+    rules = bench.rules
+
+    # Four codewords are loaded one after another and the second one's burst
+    # is aborted while the first load still holds the queue. Its load frees
+    # one ingest slot and its decoder slot another, so the net level is the
+    # number of waiting codewords less one. Three waiting stay under the
+    # mark, and a fourth lifts the level to it, which forces exactly one stop.
+    for waiting_count, expected in ((3, 0), (4, 1)):
+        first = bench.burst(onu=1, iter_time=48, fill=0)[0]
+        victim = bench.burst(onu=2, iter_time=48, fill=0)[0]
+        others = [bench.burst(onu=3 + n, iter_time=48, fill=0)[0] for n in range(2)]
+        await bench.wait_until(lambda: victim.admit_cycle > 0, 100, "admission of the codeword to abort")
+        bench.abort(victim.tag)
+        waiting = [bench.burst(onu=5 + n, iter_time=48, fill=0)[0] for n in range(waiting_count)]
+
+        # stimulus: the ingest level while the aborted load is in flight
+        levels = []
+
+        def watch(sample):
+            aborted = (sample.aborted >> victim.tag) & 1
+            if aborted and victim.release_cycle >= bench.cycle:
+                levels.append(sample.level)
+
+        bench.on_cycle.append(watch)
+        before = len(rules.forced)
+        await bench.drain()
+        bench.on_cycle.remove(watch)
+
+        forced = rules.forced[before:]
+        ran = [first] + others + waiting
+        stopped = [c for c in ran if c.iters < budget.floor]
+        expect(bench, victim.outcome == "aborted in decoder", f"aborted codeword ended as {victim.outcome}")
+        expect(bench, max(levels, default=0) == 4 + waiting_count,
+               f"stimulus: ingest level at most {max(levels, default=0)} while the aborted load was in flight, "
+               f"expected {4 + waiting_count}")
+        expect(bench, len(forced) == expected and len(stopped) == expected,
+               f"{waiting_count} waiting codewords: forced stops {forced}, codewords below the floor "
+               f"{[(c.key, c.iters) for c in stopped]}, expected {expected}")
+        if expected:
+            expect(bench, stopped == [first], f"forced stop of {[c.key for c in stopped]}, expected the first "
+                                              f"codeword {first.key}, which has the lowest slot")
+        bench.log.info(f"{waiting_count} waiting: iterations {final_iters(ran)}, levels in flight "
+                       f"{sorted(set(levels))}")
     bench.finish()
 
 
