@@ -143,7 +143,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | `test_burst_mix` with `nh_ig` and its four `nh_ig_place` in gates (92,479 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 39 minutes on a shared core and the test runs in 84 s | `make gl-test-ingest` |
 | `test_burst_mix` with `nh_co` and `nh_gs` in gates (167,438 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 21 minutes on two shared cores (830 s in Verilator and 452 s of C++, 1,714 s of CPU time, 3.5 GB) and the test runs in 26 s | `make gl-test-line` |
 | `test_burst_mix` with `nh_ro`, `nh_rg`, `nh_ct` and `nh_sc` in gates (125,157 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 11 minutes on two shared cores (371 s in Verilator and 313 s of C++, 985 s of CPU time, 2.5 GB) and the test runs in 18 s | `make gl-test-output` |
-| `bash .ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` | 28.0 minutes (1,677 s), exit 0, with the machine's other cores running a layout and other simulations: `make test` 1,120 s with `make lint` (879 s) and then `make elab` (156 s) beside it, then `make formal` 202 s beside `make coverage` 3 s, then `make mutants` 333 s. The top-level model took 180 s to build. Lint at `ZMAX=256` takes the most memory (7.3 GB) | |
+| `bash .ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` | 28.0 minutes (1,677 s), exit 0, with the machine's other cores running a layout and other simulations: `make test` 1,120 s with `make lint` (879 s) and then `make elab` (156 s) beside it, then `make formal` 202 s beside `make coverage` 3 s, then `make mutants` 333 s. The top-level model took 180 s to build. Lint at `ZMAX=256` takes the most memory (7.3 GB). The tree measured is this one before the last change to the scheduler unit testbench, which passes `make test-sc` at seeds 1 to 8 | |
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
 (ideal clocks, no buffering, no wire load, 972 ps assumed on each unit's
