@@ -7,6 +7,7 @@ common/nh_ram_1r1w.v
 macros/fakeram7_64x256.v
 macros/fakeram7_256x256.v
 macros/fakeregfile_32x46.v
+macros/fakeregfile_128x64.v
 -F nh_gs.f
 -F nh_co.f
 -F nh_ig.f

@@ -118,7 +118,7 @@ endif
 export ADDER_MAP_FILE =
 
 # memory macros
-NH_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46
+NH_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 fakeregfile_128x64
 NH_MACRO_LIBS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 export ADDITIONAL_LEFS = $(foreach macro,$(NH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

@@ -575,7 +575,6 @@ module nh_ro #(
       .item_release       (item_release),
       .item_tag           (item_tag),
       .item_record        (item_record),
-      .port_busy          (dc_ro_wr_valid),
       .page_rd_valid      (page_rd_valid),
       .page_rd_phys       (page_rd_phys),
       .page_rd_data       (page_rd_data),

@@ -1,7 +1,7 @@
 // Reorder output side. Items leave the queue in order. A page item reads the
-// page memory in a cycle without an unload write, and its data lands one
-// cycle later in one of two page buffers, from which beats go out one per
-// cycle through a skid register to the AXI4-Stream port.
+// page memory, whose read port is its own, and its data lands one cycle later
+// in one of two page buffers, from which beats go out one per cycle through a
+// skid register to the AXI4-Stream port.
 module nh_ro_out #(
     parameter ZMAX = 64
 ) (
@@ -20,7 +20,6 @@ module nh_ro_out #(
     item_release,
     item_tag,
     item_record,
-    port_busy,
     page_rd_valid,
     page_rd_phys,
     page_rd_data,
@@ -60,7 +59,6 @@ module nh_ro_out #(
   input wire item_release;
   input wire [TAG_W-1:0] item_tag;
   input wire [OUT_W-1:0] item_record;
-  input wire port_busy;
   output wire page_rd_valid;
   output wire [PAGE_W-1:0] page_rd_phys;
   input wire [PAGE_BITS-1:0] page_rd_data;
@@ -125,7 +123,7 @@ module nh_ro_out #(
   // issue while the buffers can take the item one cycle later
   wire [2:0] held = {1'b0, buf_count_q} + {2'b00, fl_valid_q};
   wire room = (held < BUFS) || ((held == BUFS) && head_done);
-  wire issue = item_valid && (!item_emit || room) && !(item_read && port_busy);
+  wire issue = item_valid && (!item_emit || room);
 
   assign item_pop = issue;
   assign page_rd_valid = issue && item_read;

@@ -132,18 +132,19 @@ module nh_ro_pages #(
 
   assign map_rd_phys = map_phys_q;
 
-  // page memory, unload writes take the port
-  nh_ram_sp #(
+  // page memory
+  nh_ram_1r1w #(
       .DEPTH(RO_PAGES),
       .WIDTH(PAGE_BITS),
       .AW   (PAGE_W)
   ) u_page_ram (
       .clk  (clk),
-      .ce   (dc_ro_wr_valid || page_rd_valid),
+      .re   (page_rd_valid),
+      .raddr(page_rd_phys),
+      .rdata(page_rd_data),
       .we   (dc_ro_wr_valid),
-      .addr (dc_ro_wr_valid ? next_page_q : page_rd_phys),
-      .wdata(dc_ro_wr_data),
-      .rdata(page_rd_data)
+      .waddr(next_page_q),
+      .wdata(dc_ro_wr_data)
   );
 
 endmodule

@@ -40,6 +40,8 @@ module nh_ro_sva (
     input wire [ 15:0] arec_index,
     input wire         arec_last,
     input wire         page_rd_valid,
+    input wire [  7:0] page_rd_phys,
+    input wire [  7:0] page_wr_phys,
     input wire [143:0] page_free,
     input wire         queue_push,
     input wire         queue_full,
@@ -93,8 +95,11 @@ module nh_ro_sva (
   reservation_covers_pages :
   assert property ($countones(~page_free) + ro_sc_pages_free <= 144);
 
-  page_read_yields_to_write :
-  assert property (page_rd_valid |-> !dc_ro_wr_valid);
+  // the two ports never meet on one page
+  page_read_of_written_page :
+  assert property (page_rd_valid |->
+                   (page_rd_phys < 8'd144) && !page_free[page_rd_phys] &&
+                   !(dc_ro_wr_valid && (page_wr_phys == page_rd_phys)));
 
   // delivery takes only complete, unblocked descriptors that are not discarded
   take_is_deliverable :
@@ -228,6 +233,8 @@ bind nh_ro nh_ro_sva u_ro_sva (
     .arec_index         (arec_index),
     .arec_last          (arec_last),
     .page_rd_valid      (page_rd_valid),
+    .page_rd_phys       (page_rd_phys),
+    .page_wr_phys       (u_pages.next_page_q),
     .page_free          (u_pages.page_free_q),
     .queue_push         (u_feed.f1_valid_q),
     .queue_full         (u_feed.queue_full),
