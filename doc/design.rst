@@ -95,7 +95,9 @@ Memories go through ``nh_ram_sp`` (one port), ``nh_ram_sp_tiled`` (one port
 per 256-bit column) and ``nh_ram_1r1w`` (one read and one write port). All
 three have one cycle of read latency. Arrays over 4,096 bits map to the ASAP7
 fakeram macros (``fakeram7_64x256``, ``fakeram7_256x256``,
-``fakeregfile_32x46``), whose simulation models are in ``rtl/macros``. For
+``fakeregfile_32x46``, ``fakeregfile_128x64``), whose simulation models are
+in ``rtl/macros``. ``nh_ram_1r1w`` takes ``fakeregfile_32x46`` up to 32 words
+and stacks rows of ``fakeregfile_128x64`` beyond that. For
 ``nh_ram_sp_tiled`` the limit applies to the whole array, not to one column,
 because a column of a slot memory (16 words of 256 bits) holds exactly 4,096
 bits and would otherwise become flops.
@@ -976,6 +978,15 @@ Reorder holds 48 descriptors and 144 pages of ``PAGE_BITS``. A codeword
 reserves a descriptor and its pages at admission and frees them as its last
 beat leaves. Delivery picks the oldest complete descriptor whose predecessor in
 its burst has been delivered, so bursts can overtake each other while the
-codewords of one burst keep their order. The page memory has one port shared by
-unload writes, which always win, and delivery reads, with a prefetch that keeps
-the output at one beat per cycle.
+codewords of one burst keep their order.
+
+The page memory has a write port for the unload and a read port of its own
+for delivery. A page holds only two beats at ``ZMAX=64``, and the unload of a
+full codeword writes 13 pages in as many cycles, so delivery could not keep
+up with the line if it had to wait for those writes. Delivery reads ahead
+into two page buffers of flops, which keeps the output at one beat per cycle
+whenever a decoded codeword is waiting. The
+two ports never meet on one page, because a page is read only after its
+codeword is complete and is written again only after its last beat has left.
+At 144 pages the memory is two rows of ``fakeregfile_128x64`` macros,
+``PAGE_BITS / 64`` wide (8 macros at ``ZMAX=64``, 32 at ``ZMAX=256``).

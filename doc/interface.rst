@@ -552,6 +552,8 @@ Packets of different bursts can leave in any order. A burst's codewords can
 overtake those of an earlier burst, for example when the earlier one is still
 decoding a slow codeword.
 
+While the sink is ready, the beats of a packet leave in consecutive cycles.
+
 The sink must keep up with the line. A full codeword of the 12-row code at
 ``Z = 256`` arrives every 118 cycles and leaves as 105 beats (one record and
 104 payload beats), so the sink must accept at least 89 % of cycles averaged
@@ -584,18 +586,14 @@ at which the next window opens, or the first valid word after a window that
 closed without a match. A record of the burst that is first presented more
 than ``16 + 3 * ZMAX / 16`` cycles later (28 at ``ZMAX=64``, 64 at
 ``ZMAX=256``) is an aborted record. This holds while the sink is ready in
-every cycle, no other abort is decided within those cycles, and no codeword of
-another burst is unloaded from the decoder within them.
+every cycle and no other abort is decided within those cycles.
 
 The figure adds up as follows. The abort takes effect inside the block 10
 cycles after the word, and from then on no codeword of the burst is taken for
 delivery. A record taken in that cycle reaches the output 5 cycles later when
 nothing is ahead of it. Otherwise up to six items wait ahead of it on the way
-out, each a record beat or a page of at most ``ZMAX / 32`` payload beats. The
-way out reads a page only in a cycle in which the decoder writes none, and a
-codeword of the burst that is being unloaded can write one more page after the
-abort, which adds a cycle. Another burst's unload could add many more, hence
-the last condition.
+out, each a record beat or a page of at most ``ZMAX / 32`` payload beats,
+which adds up to ``15 + 3 * ZMAX / 16`` cycles and leaves one cycle to spare.
 
 Each abort increments its global counter (``CNT_MISS``, ``CNT_COLLISION``,
 ``CNT_LATE`` or ``CNT_OVERFLOW``) and sets its interrupt status bit, and a miss
