@@ -54,6 +54,7 @@ CI_TESTS = [
     "test_code_reload_traffic",
     "test_high_water_no_overflow",
     "test_overflow_above_capacity",
+    "test_line_rate_delivery",
     "test_shortening_sweep",
     "test_abort_in_payload",
     "test_abort_stages",
@@ -167,6 +168,8 @@ def parse_args():
     ap.add_argument("--onus", type=int, default=32)
     ap.add_argument("--noisy", type=int, default=4)
     ap.add_argument("--bursts", type=int, default=0, help="bursts of the target runs, 0 for their CI length")
+    ap.add_argument("--codewords", type=int, default=0,
+                    help="codewords of the line-rate delivery test, 0 for its CI length")
     ap.add_argument("--full", action="store_true", help="full-length delineation run of the correlator unit")
     ap.add_argument("--coverage", action=argparse.BooleanOptionalAction, default=True,
                     help="instrumented models, and a manifest of the coverage files in build/coverage")
@@ -745,6 +748,7 @@ def run_top(names, args, plusargs, ctx, build_dir=None, model=None, memory=None)
     env = {"NH_SEED": str(args.seed), "NH_ONUS": str(args.onus), "NH_NOISY": str(args.noisy),
            "NH_ZMAX": str(args.zmax), "COCOTB_LOG_LEVEL": os.environ.get("COCOTB_LOG_LEVEL", "INFO")}
     env["NH_BURSTS"] = str(getattr(args, "bursts", 0))
+    env["NH_CODEWORDS"] = str(getattr(args, "codewords", 0))
     start = time.time()
     order = sorted(names, key=lambda name: SLOW_FIRST.index(name) if name in SLOW_FIRST else len(SLOW_FIRST))
     done = ctx.run_tests("nh_top", build_dir, build_dir / f"run_seed{args.seed}",

@@ -26,4 +26,11 @@ KNOWN_ISSUES = {
                "command follows the stop decision. nh_sc announces the last iteration of a codeword that runs to "
                "the floor, the cap or a refused grant, so at the top level this turnaround remains for converged "
                "codewords and forced stops"),
+    "test_line_rate_delivery": KnownIssue(
+        failure=r"\d+ check failures, first: ([1-9]\d*) of \d+ codewords not decoded "
+                r"\(\1 aborted records in [1-9]\d* bursts\), CNT_OVERFLOW [1-9]\d*",
+        reason="reorder delivers a full codeword of the 12-row code at Z = 64 more slowly than the line brings "
+               "it, because the output reads no page in a cycle in which the decoder writes one. With the sink "
+               "always ready, packets wait up to 13 cycles for a beat, reorder fills and bursts overflow ingest "
+               "(3 of 15 bursts and 29 of 131 codewords at seed 1)"),
 }

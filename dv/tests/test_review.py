@@ -10,7 +10,7 @@ from nh_model import channel, codes, fixed
 from nh_model.cut import cut, transmitted_positions
 
 from tb import regmap as rm
-from tb.agents import read_int
+from tb.agents import Agent, read_int
 from tb.env import Env
 from tb.firmware import CT_CMD_LEAD
 from tb.start import bring_up, named_seed, settle_grants
@@ -20,6 +20,7 @@ from tb.watchdog import bounded, size_scale
 
 SEED = int(os.environ.get("NH_SEED", "1"))
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
+CODEWORDS = int(os.environ.get("NH_CODEWORDS", "0") or 0)
 
 RAM_WORD = 4 * ZMAX
 
@@ -421,6 +422,9 @@ SWEEP_BURSTS_FULL = 240
 # the CI sweep's bound, which the full sweep scales by its codes and bursts per code
 SWEEP_CYCLES = 248_000
 
+# codewords of the delivery test in CI
+DELIVERY_CODEWORDS = 120
+
 # cycle watchdog, about three times each test's simulated time at seed 1, scaled with the sizes the test reads
 SIZE = size_scale(ZMAX)
 CYCLE_LIMITS = {
@@ -433,6 +437,7 @@ CYCLE_LIMITS = {
     "test_high_water": 28_000 * SIZE,
     "test_short_burst_stress": 30_000 * SIZE,
     "test_overflow_above_capacity": 35_000 * SIZE,
+    "test_line_rate_delivery": 21_000 * (CODEWORDS or DELIVERY_CODEWORDS) / DELIVERY_CODEWORDS * SIZE,
     "test_code_reload_refused": 54_000 * SIZE,
     "test_open_at_acceptance": 39_000 * SIZE,
 }
@@ -979,6 +984,137 @@ async def test_overflow_above_capacity(dut):
         env.log.info(f"{len(decoded)} codewords decoded, average {np.mean([r.iters for r in decoded]):.2f} "
                      f"iterations; {len(overflowed)} bursts aborted on overflow")
     env.report(errors)
+
+
+# Delivery at the full line rate. Bursts of the 64-column code at Z = ZMAX
+# follow each other at minimum guard: the next window opens on the word after
+# the last payload word, and its first 64 bits hold the delimiter. Every
+# codeword converges in its first iteration, so the decoder keeps up easily
+# and the output alone decides whether the line overflows.
+LINE_RATE = 139 / 144
+DELIVERY_BURST_CODEWORDS = (4, 12)
+DELIVERY_MAGNITUDE = (4, 7)
+DELIVERY_LANE = 63
+
+
+def wide_code(z):
+    return codes.staircase_code(np.random.default_rng(list(b"wide staircase")), 12, 64, z, name="wide staircase")
+
+
+class BeatWatch(Agent):
+    """Output beats, and the cycles inside a packet in which no beat is offered."""
+
+    def __init__(self, engine):
+        super().__init__(engine)
+        self.first = None
+        self.last = None
+        self.beats = 0
+        self.not_ready = 0
+        self.inside = False
+        self.gap = 0
+        self.gaps = []
+
+    def sample(self):
+        if self.engine.in_reset:
+            return
+        cycle = self.engine.cycle
+        if not self.read("out_tready"):
+            self.not_ready += 1
+        if not self.read("out_tvalid"):
+            self.gap += self.inside
+            return
+        if self.gap:
+            self.gaps.append((cycle, self.gap))
+            self.gap = 0
+        if self.first is None:
+            self.first = cycle
+        self.last = cycle
+        self.beats += 1
+        self.inside = not self.read("out_tlast")
+
+
+def spacing(cycles):
+    steps = np.diff(cycles)
+    if not len(steps):
+        return "none"
+    return f"{np.mean(steps):.1f} apart on average ({steps.min()} to {steps.max()})"
+
+
+@bounded(CYCLE_LIMITS)
+async def test_line_rate_delivery(dut):
+    """Full codewords of the 64-column code at the full line rate and minimum guard, sink always ready: every
+    codeword decodes and leaves, and no packet waits for a beat."""
+    code = wide_code(ZMAX)
+    total = CODEWORDS or DELIVERY_CODEWORDS
+    env = await bring_up(dut, "test_line_rate_delivery", [(0, code)], rate=LINE_RATE, ready_prob=1.0,
+                         stall_prob=0.0)
+    env.pattern.jitter = 0.0
+    await env.fw.set_profile(0, D64, max_err=4, window=2, code_slot=0)
+    await env.cycles(60)
+    watch = env.engine.add(BeatWatch(env.engine))
+
+    counts = []
+    while sum(counts) < total:
+        counts.append(env.random.randint(*DELIVERY_BURST_CODEWORDS))
+    plans = []
+    await back_to_back(env, len(counts), lambda i: plans.append(env.burst(
+        i % 256, 0, code, -(-counts[i] * code.n // LANES), D64, window=2, lane=DELIVERY_LANE, back_words=0,
+        magnitude=DELIVERY_MAGNITUDE)))
+    await settle_grants(env)
+    await env.drain()
+    overflows = await env.fw.read(rm.CNT_OVERFLOW)
+    checked = env.check()
+    failures = []
+
+    # no abort, every codeword decoded
+    sent = sum(counts)
+    records = env.epoch.records
+    aborted = [rec for rec in records if rec.aborted]
+    decoded = len(records) - len(aborted)
+    if decoded != sent or aborted or overflows:
+        failures.append(f"{sent - decoded} of {sent} codewords not decoded ({len(aborted)} aborted records in "
+                        f"{len({rec.burst for rec in aborted})} bursts), CNT_OVERFLOW {overflows}")
+
+    # one beat per cycle inside a packet
+    longest = max((length for _, length in watch.gaps), default=0)
+    if watch.gaps:
+        failures.append(f"{len(watch.gaps)} gaps inside packets with out_tready high, longest {longest} cycles, "
+                        f"first in cycle {watch.gaps[0][0]}")
+
+    # figures
+    starts = codeword_starts(env, plans, code, 0)
+    line_end = env.epoch.word_cycle[plans[-1].last_word]
+    while_line = sorted(rec.cycle for rec in records if not rec.aborted and rec.cycle <= line_end)
+    beat_cycles = watch.last - watch.first + 1 if watch.beats else 0
+    env.log.info(f"delivery at Z = {code.z}: {sent} codewords in {len(counts)} bursts, {watch.beats} beats "
+                 f"delivered in {beat_cycles} cycles from the first beat to the last, longest gap inside a "
+                 f"packet {longest} cycles, {len(aborted)} aborted records; while the line runs, decoded records "
+                 f"{spacing(while_line)} and codeword starts {spacing(starts)}")
+
+    # stimulus as planned
+    stimulus = []
+    for earlier, later in zip(plans, plans[1:]):
+        if later.open_word != earlier.last_word + 1:
+            stimulus.append(f"window at word {later.open_word}, {later.open_word - earlier.last_word - 1} words "
+                            f"after the last payload word")
+    preds = {id(p.grant): p for p in getattr(env, "predictions", [])}
+    for plan in plans:
+        p = preds.get(id(plan.txn))
+        if plan.lock != LANES * plan.open_word + DELIVERY_LANE or p is None or p.lock != plan.lock:
+            stimulus.append(f"burst of onu {plan.txn.onu} placed at bit {plan.lock}, window at word "
+                            f"{plan.open_word}, the model locks at {None if p is None else p.lock}")
+            continue
+        slow = [index for index, cwp in enumerate(p.codewords)
+                if cwp is None or not Tlm.decode(code, cwp, 1).converged]
+        if slow:
+            stimulus.append(f"{p.describe()}: codewords {slow} do not converge in one iteration")
+    spans = four_codeword_spans(starts)
+    if len(starts) != sent or not spans or min(spans) < HOLD_SPAN:
+        stimulus.append(f"{len(starts)} codeword starts of {sent}, four consecutive ones at least "
+                        f"{min(spans, default=0)} cycles apart")
+    if watch.not_ready:
+        stimulus.append(f"out_tready low in {watch.not_ready} cycles")
+    env.report(failures + checked + env.refused_plans() + [f"stimulus: {text}" for text in stimulus])
 
 
 class CycleHook:

@@ -7,7 +7,6 @@ import zlib
 from dataclasses import dataclass
 
 import cocotb
-import numpy as np
 
 from nh_model import codes
 from nh_model.cut import cut
@@ -19,7 +18,7 @@ from tb.env import Env
 from tb.line import D32, D64, FULL_RATE, LANES, RANDOM_LLRS, codeword_rate
 from tb.sched import Budget, Contender, LevelWatch, decoded, onu_extras, outcomes, wait_in_flight
 from tb.watchdog import bounded, size_scale
-from test_review import set_noise
+from test_review import set_noise, wide_code
 
 SEED = int(os.environ.get("NH_SEED", "1"))
 ZMAX = int(os.environ.get("NH_ZMAX", "64"))
@@ -319,10 +318,6 @@ DRAWN_SPACINGS = 7
 SPACING_RANGE = (0, 100)
 WIDE_LEAD_WORDS = 400
 DEC_SLOTS = 4
-
-
-def wide_code(z):
-    return codes.staircase_code(np.random.default_rng(list(b"wide staircase")), 12, 64, z, name="wide staircase")
 
 
 class IngestLedger(Agent):
