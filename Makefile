@@ -125,6 +125,22 @@ forced-stops-256: $(VENV_STAMP)
 	  grep -o "forced stops.*" $(BUILD)/sim_zmax256/run_seed$(SEED)/$$test/sim.log || status=1; done; \
 	exit $$status
 
+# The line-rate delivery test at each DELIVERY_ZMAX with Z = ZMAX codewords,
+# a train long enough that a loss of a few cycles per codeword would fill
+# reorder and overflow ingest. CI runs it at ZMAX=64 with 120 codewords. The
+# figures are the lines of each run's log that start with "delivery".
+DELIVERY_ZMAX ?= 128 256
+DELIVERY_CODEWORDS ?= 600
+
+.PHONY: delivery-rate
+
+delivery-rate: $(VENV_STAMP)
+	status=0; for zmax in $(DELIVERY_ZMAX); do \
+	  $(VENV)/bin/python dv/run.py --tests test_line_rate_delivery --zmax $$zmax --seed $(SEED) \
+	    --codewords $(DELIVERY_CODEWORDS) --jobs $(JOBS) --no-coverage || status=1; \
+	  grep -o "delivery at Z.*" $(BUILD)/sim_zmax$$zmax/run_seed$(SEED)/test_line_rate_delivery/sim.log || status=1; \
+	done; exit $$status
+
 # coverage of the last make test, which must have run the whole CI list,
 # merged and checked against dv/coverage_check/exclusions.csv; the figures
 # are in build/coverage

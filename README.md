@@ -105,6 +105,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | `operating-point` | The Eb/N0 of target 1, from isolated decodes of the burst mix on the fixed-point model |
 | `target1`, `target2` | Targets 1 and 2 at `TARGET_ZMAX` (256 unless set) with 200 and 128 bursts |
 | `forced-stops-256` | The three forced-stop tests at `ZMAX=256` with full-size codewords |
+| `delivery-rate` | The line-rate delivery test at `ZMAX` 128 and 256 with `Z = ZMAX` codewords, 600 of them unless `DELIVERY_CODEWORDS` is set |
 | `checker-faults` | Planted faults (deliberate test bugs) in copies of the decoder and scheduler, each of which must fire a named assertion of their bound checkers |
 | `test-co`, `test-dc`, `test-sc`, `test-rg` | One unit testbench |
 | `equiv-col COL_REV=<rev>`, `equiv-dc-links` | The column slice, or the decoder's wiring, proved equal to an earlier revision after a rewrite |
@@ -260,7 +261,7 @@ laid out, so no run repairs the two hold figures (see the known issues).
 | The abort bound's conditions | The specification bounds the time from a collision or miss to the first aborted record (16 + 3·`ZMAX`/16 cycles) while the sink is always ready, no other abort is decided and no other burst's codeword is unloading. It was derived by reading the design, not proved. `test_abort_stages` checks it with a sink that is ready in 80 % of cycles and stalls on purpose in some stages |
 | Not checked by a test | Saturation of `ONU_FAILED` and `ONU_MISS`, which count by one and would need 2^32 updates in simulation. It is proved on 3-bit counters (`rg_onu`), and `ONU_CORR` saturates in `make test-rg` |
 | Checker weaknesses | In `make checker-faults` a scheduler fault that issues admissions in back-to-back cycles is not caught: the second command is dropped at the head check, so nothing is seen at the ports, and it is not proved equivalent. The decoder unit test `test_abort_train_unload_queue` does not reach its crowded queue at `ZMAX=16` and runs at 64 only. The scheduler unit testbench's decoder model releases a queued load one cycle after the load before it, and any load as early as 12 cycles after its command, while the decoder's load takes at least six cycles plus one per ingest RAM word from its start (22 for a full codeword at `ZMAX=64`). Its random tests therefore also drive releases that the decoder cannot produce. Aborted loads follow the decoder, which releases them within five cycles of the abort, or three cycles after the load before them if they have not started. Found by reading the decoder's load engine |
-| Hangs are bounded in simulated time only | Every cocotb test of `dv/tests` and of the unit testbenches fails with a message that names the cycle watchdog once its simulated time passes a bound in clock cycles (`CYCLE_LIMITS` in each test file). Each bound is about three times the test's simulated time at seed 1 and CI's sizes, scaled by `ZMAX`/64 and, where a test reads them, by its bursts, ONUs or noise windows. The bounds at other seeds and at the sizes of `make target1`, `make target2`, `make forced-stops-256`, `make delineation`, `dc_unit_z256` and `test_shortening_sweep_full` are derived, not measured. The top-level drain also ends its test after 200,000 cycles. The decoder and scheduler unit testbenches' own waits still record an error and go on, so there the test's bound ends the run. A hang in which simulated time stops (a testbench loop that never awaits, or a model that never settles) is not bounded, because `make test` sets no wall-clock limit. The TLM self-check, the model tests, the ingest sweep and `make accuracy` run no simulator and have no bound. With the sink held not ready in a copy of the testbench, `test_abort_causes` failed on the watchdog at 18,000 cycles. Every test of the CI list passes with the bounds at seed 1 (`make test`), the reset tests at seeds 1 to 8 except `test_reset_midtraffic` at seeds 2 and 3 (listed below), and the unit testbenches at seeds 1 and 6 but for the case listed below. Mutants M01, M12, M13, M14 and M19, which stop the line, end on the watchdog |
+| Hangs are bounded in simulated time only | Every cocotb test of `dv/tests` and of the unit testbenches fails with a message that names the cycle watchdog once its simulated time passes a bound in clock cycles (`CYCLE_LIMITS` in each test file). Each bound is about three times the test's simulated time at seed 1 and CI's sizes, scaled by `ZMAX`/64 and, where a test reads them, by its bursts, codewords, ONUs or noise windows. The bounds at other seeds and at the sizes of `make target1`, `make target2`, `make forced-stops-256`, `make delivery-rate`, `make delineation`, `dc_unit_z256` and `test_shortening_sweep_full` are derived, not measured. The top-level drain also ends its test after 200,000 cycles. The decoder and scheduler unit testbenches' own waits still record an error and go on, so there the test's bound ends the run. A hang in which simulated time stops (a testbench loop that never awaits, or a model that never settles) is not bounded, because `make test` sets no wall-clock limit. The TLM self-check, the model tests, the ingest sweep and `make accuracy` run no simulator and have no bound. With the sink held not ready in a copy of the testbench, `test_abort_causes` failed on the watchdog at 18,000 cycles. Every test of the CI list passes with the bounds at seed 1 (`make test`), the reset tests at seeds 1 to 8 except `test_reset_midtraffic` at seeds 2 and 3 (listed below), and the unit testbenches at seeds 1 and 6 but for the case listed below. Mutants M01, M12, M13, M14 and M19, which stop the line, end on the watchdog |
 | Forced stops in the random tests | Seventeen tests, among them `test_burst_mix`, `test_short_burst_stress`, `test_stats_random_mix` and the shortening sweep, let every ONU stop below `SC_FLOOR`, and their scoreboard takes a failed codeword below the floor at any time without checking that the ingest level stood at `SC_HIGH_MARK`. The directed tests (`test_high_water`, `test_sched_high_mark`, `test_noisy_onu`, `test_target1_line_rate`) check when a forced stop may happen. Found by reading the testbench |
 | Unit testbenches at `SEED=6` | The unit testbenches of `nh_co`, `nh_dc`, `nh_sc` and `nh_rg` start like the top-level environment, with `rst_n` falling before the first clock edge. `make test-co`, `make test-sc`, `make test-rg` and `make test-dc` pass at `SEED=1`, and all but `make test-dc` at `SEED=6`. There the decoder's `test_abort_train_unload_queue` fails its stimulus check (no stop met a crowded unload queue), as it does with the old start, so the seed decides it and not the reset. `make test-sc` also passes at seeds 2 to 5, 7 and 8. Other seeds of the other unit testbenches were not run |
 | Top-level failures at other seeds | The CI list was run at seeds 2, 3 and 4 on the tree before the checkers' arming flag moved to a clock edge. Besides `test_reset_midtraffic` at seeds 2 and 3 (listed above), two tests fail at seeds 3 and 4. `test_abort_in_payload` finds a codeword after the held packet of a collision delivered and not aborted (case 0, codeword 2 of ONU 60). `test_reject_short_codeword` finds a codeword of the last accepted burst recorded as failed after 2 iterations, which the model decodes in 3 (ONU 62, codeword 1). Both fail in the same way at seed 3 on the tree before the current scheduler and reset release, and their causes have not been found (`make test TESTS=test_abort_in_payload SEED=3`) |
