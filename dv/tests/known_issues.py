@@ -29,8 +29,9 @@ KNOWN_ISSUES = {
     "test_line_rate_delivery": KnownIssue(
         failure=r"\d+ check failures, first: ([1-9]\d*) of \d+ codewords not decoded "
                 r"\(\1 aborted records in [1-9]\d* bursts\), CNT_OVERFLOW [1-9]\d*",
-        reason="reorder delivers a full codeword of the 12-row code at Z = 64 more slowly than the line brings "
-               "it, because the output reads no page in a cycle in which the decoder writes one. With the sink "
-               "always ready, packets wait up to 13 cycles for a beat, reorder fills and bursts overflow ingest "
-               "(3 of 15 bursts and 29 of 131 codewords at seed 1)"),
+        reason="at ZMAX 64 and 128 reorder delivers full codewords of the 64-column code more slowly than the "
+               "line brings them, because the output reads no page in a cycle in which the decoder writes one. "
+               "With the sink always ready, packets wait up to 13 cycles for a beat, reorder fills and bursts "
+               "overflow ingest (at seed 1, 3 of 15 bursts at ZMAX=64, and 2 of 75 at ZMAX=128 in "
+               "make delivery-rate)"),
 }

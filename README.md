@@ -246,7 +246,7 @@ laid out, so no run repairs the two hold figures (see the known issues).
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround_figure`, a listed failing result). Converged codewords and forced stops are decided at the boundary and cost 24, and 28 once in 36 (`dc_turnaround_decided_figure`, a listed failing result). The decode of every codeword of both runs is checked against the model as `dc_turnaround` and `dc_turnaround_decided`, which pass |
 | Target 1 failures at its operating point | At 3.10 dB, 30 of the 1,140 codewords end failed, against about 4 that the model does not converge within the cap when each is decoded on its own. The others are refused extra iterations by the shared pool at full load. The target counts no dropped codeword, and none is dropped |
 | The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree |
-| Reorder delivery at `ZMAX=64` is slower than the line for full codewords | A page holds two output beats at `ZMAX=64`, and the unload writes, which win the page memory port, stall delivery for about 12 cycles per codeword. Reorder then delivers one `Z = 64` codeword of the 12-row code about every 39 cycles (27 beats and the stall), while the full line rate brings one every 30 cycles within a burst. `test_line_rate_delivery` shows it in CI, as a listed failure: at seed 1, with full codewords of the 64-column code at the full line rate and minimum guard, each converging in its first iteration, and the sink always ready, packets waited up to 13 cycles for a beat (101 times), decoded records left 39.7 cycles apart while codewords started 29.6 cycles apart, and 3 of 15 bursts (29 of 131 codewords) were aborted on overflow (`make test TESTS=test_line_rate_delivery`). With the sink always ready, the traffic of `test_reset_midtraffic` (any four consecutive codewords at least 87 cycles apart, inside the forced-stop limit) held all but one of the 144 pages (13 per codeword) from about 600 cycles after its first codeword on, left two of the four decoder slots idle on average, and 80 bursts overflowed in 40,000 cycles. These figures come from one run at seed 3 with a probe of the nets between units that is not in the tree, and `ZMAX=256` was not run. The test's own sink is ready in about 60 % of cycles, below the 89 % that the interface asks for, so its overflows are allowed. At seeds 2 and 3 they set in before the test finds a cycle with a codeword in every stage, and the test ends on its cycle watchdog (`make test TESTS=test_reset_midtraffic SEED=3`) |
+| Reorder delivery at `ZMAX` 64 and 128 is slower than the line for full codewords | A page holds two output beats at `ZMAX=64`, and the unload writes, which win the page memory port, stall delivery for about 12 cycles per codeword. Reorder then delivers one `Z = 64` codeword of the 12-row code about every 39 cycles (27 beats and the stall), while the full line rate brings one every 30 cycles within a burst. `test_line_rate_delivery` shows it in CI, as a listed failure: at seed 1, with full codewords of the 64-column code at the full line rate and minimum guard, each converging in its first iteration, and the sink always ready, packets waited up to 13 cycles for a beat (101 times), decoded records left 39.7 cycles apart while codewords started 29.6 cycles apart, and 3 of 15 bursts (29 of 131 codewords) were aborted on overflow (`make test TESTS=test_line_rate_delivery`). The same test with 601 codewords at seed 1 (`make delivery-rate`) found gaps of up to 12 cycles inside packets at `ZMAX=128` (586 times), decoded records 62.1 cycles apart while codewords started 59.1 cycles apart, and 2 of 75 bursts (14 codewords) aborted on overflow. At `ZMAX=256` it passed, with records 118.1 cycles apart, as the codewords started. With the sink always ready, the traffic of `test_reset_midtraffic` (any four consecutive codewords at least 87 cycles apart, inside the forced-stop limit) held all but one of the 144 pages (13 per codeword) from about 600 cycles after its first codeword on, left two of the four decoder slots idle on average, and 80 bursts overflowed in 40,000 cycles. These figures come from one run at seed 3 with a probe of the nets between units that is not in the tree, and `test_reset_midtraffic` was not run at `ZMAX=256`. The test's own sink is ready in about 60 % of cycles, below the 89 % that the interface asks for, so its overflows are allowed. At seeds 2 and 3 they set in before the test finds a cycle with a codeword in every stage, and the test ends on its cycle watchdog (`make test TESTS=test_reset_midtraffic SEED=3`) |
 | The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate |
 | Synthesis is before placement and partly dated | `make synth` was not run on this tree. The table's figures are before placement, with negative hold wherever a port or flop drives a flop or macro directly. `nh_dc`, `nh_top`, `nh_co`, `nh_ro`, `nh_ct` and `nh_sc` were timed over earlier models. The control unit's `p1_slot` drives the 64 column slices unbuffered (fanout 65, 3.3 ns slew) in synthesis, and its layout, which drives the load of those 65 inputs, meets every check. `make synth` from a clean tree takes hours one job at a time |
 | Layout is incomplete | Five modules of `make pnr` have been through the whole flow with the port loads, driving cells, output hold and reset checks of the current constraints, and each passes every check: the column slice, the decoder control, the check node, the scheduler and the sequencer's line unit. The message memory (69,750 cells and 44 macros, without the global placer's routability mode) was run twice. In the second run placement, clock tree and global routing finished with no overflow and +387 ps of setup at global route, and detailed routing on two threads brought its violations from 17,573 to 4 in six passes and to 1 within the seventh, at 18.7 GB of peak memory after 2.5 hours, when it was killed for memory beside other builds. The first run was stopped at 13 GB in its first pass. The load engine, on a die sized for its pins (1.2 % utilization), spent 90 minutes in the timing-driven buffering of global placement in an earlier run without an end in sight and was stopped. The unload engine, the ingest parts, `nh_rg_onu`, `nh_ct`, the other sub-modules of `nh_gs` and `nh_ro`, and the correlator's group have not been run. `nh_gs` (66,674 cells) and `nh_ro` (70,468) are past the 60,000 cells that one run routes here, so only their sub-modules are listed, and their own logic, the rest of `nh_co` (about 27,000 cells) and the own logic of `nh_ig`, `nh_dc`, `nh_rg` and `nh_top` are in no run |
