@@ -11,7 +11,8 @@ S1 to S4, and a test of a code slot open against a grant added C1. Tests written
 close coverage gaps added C2, the fix of the burst table's entry lifetime
 added C3 to C5, and moving the per-ONU counters to full rate added P1. The
 ingest write path that writes whole tiles in place of the assembly engines
-was reviewed the same way, and added W1 to W5. The table keeps each failing
+was reviewed the same way, and added W1 to W5. A test of delivery at the full
+line rate added O1. The table keeps each failing
 case, its severity, the fix that is now in
 the design, and the test or run that covers it. The status column says whether
 that test or run exists and passes in this tree, as run with the make target
@@ -372,3 +373,17 @@ named in the README.
        overrun guard are gone with the guard.
      - ``make coverage``
      - not run with the tile writes
+   * - O1
+     - At ``ZMAX=64`` a reorder page holds two output beats, and the unload of
+       a full codeword writes 13 pages in as many cycles. Delivery read the
+       single-port page memory only in cycles without a write, so the output
+       stalled for about 12 cycles per codeword and delivered a full codeword
+       about every 39 cycles, while the line brings one every 30. With the
+       sink always ready, reorder filled and bursts overflowed ingest.
+       ``ZMAX=128`` lost a few cycles per codeword the same way.
+     - High
+     - The page memory has a read port of its own (rows of
+       ``fakeregfile_128x64`` macros), so delivery never waits for the unload.
+     - ``test_line_rate_delivery`` at ``ZMAX=64``; ``make delivery-rate`` at
+       ``ZMAX`` 128 and 256
+     - passes
