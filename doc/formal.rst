@@ -188,12 +188,12 @@ full progress bound fits well inside the depth of ``ro_progress``.
 
 A complete descriptor whose predecessor in its burst has left is taken for
 delivery within ``PROGRESS_CYCLES`` cycles in which the sink is ready:
-``(RO_DESC - 1) * (1 + 2^CWPAGE_W * PAGE_BITS / 128) + RO_PAGES + 2``. Every
-older complete descriptor can go first with its record and pages, each
-reserved page can hold the page memory for a cycle of unload writes, and 2
-covers selection and the take. Cycles in which the front end emits aborted
+``(RO_DESC - 1) * (1 + 2^CWPAGE_W * PAGE_BITS / 128) + 2``. Every older
+complete descriptor can go first with its record and pages, and 2 covers
+selection and the take. Unload writes take no cycle from delivery, because
+the page memory has a read port of its own. Cycles in which the front end emits aborted
 records or discards descriptors are not counted, because aborts have no bound
-in number. The bound is 9 cycles in ``ro_progress`` and 1,697 at ``ZMAX=64``
+in number. The bound is 7 cycles in ``ro_progress`` and 1,553 at ``ZMAX=64``
 with the full pool, where the simulations check it. ``ro_progress`` keeps only
 this property, which lets it reach 30 cycles.
 

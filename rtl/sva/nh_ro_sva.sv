@@ -379,11 +379,9 @@ module nh_ro_flow_sva #(
   wire on = rst_n && armed_q;
 
   // Every older complete descriptor can go first, with a record and at most
-  // 1 << CWPAGE_W pages of beats each, and each reserved page can hold the
-  // page memory for one cycle of unload writes. Selection and the take add
-  // two cycles.
+  // 1 << CWPAGE_W pages of beats each. Selection and the take add two cycles.
   localparam BEATS = PAGE_BITS / OUT_W;
-  localparam PROGRESS_CYCLES = (RO_DESC - 1) * (1 + (1 << CWPAGE_W) * BEATS) + RO_PAGES + 2;
+  localparam PROGRESS_CYCLES = (RO_DESC - 1) * (1 + (1 << CWPAGE_W) * BEATS) + 2;
   localparam WAIT_W = $clog2(PROGRESS_CYCLES) + 1;
 
   integer i;
