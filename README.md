@@ -150,9 +150,9 @@ Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
 (ideal clocks, no buffering, no wire load, 972 ps assumed on each unit's
 ports), each distinct module once, with both corners, as `make synth` runs it.
 Ingest, the decoder and the top are timed over the models of their parts. The
-table is the last full `make synth` run, before the ingest, burst table and
-per-ONU counter changes, so its ingest rows give the assembly engines that
-the tile writes replaced. The whole
+table is the last full `make synth` run, before the ingest, burst table,
+per-ONU counter and reorder page memory changes, so its ingest rows give the
+assembly engines that the tile writes replaced. The whole
 design is 13.2 million cells, of which the decoder is 11.7 million against the
 plan's 4.5 million, almost all of it the 64 column slices.
 
