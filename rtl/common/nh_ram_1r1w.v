@@ -60,8 +60,8 @@ module nh_ram_1r1w #(
 
       wire [FULL_AW-1:0] raddr_full = {{(FULL_AW - AW) {1'b0}}, raddr};
       wire [FULL_AW-1:0] waddr_full = {{(FULL_AW - AW) {1'b0}}, waddr};
-      wire [ROW_W-1:0] rrow = (ROWS > 1) ? raddr_full[FULL_AW-1:7] : {ROW_W{1'b0}};
-      wire [ROW_W-1:0] wrow = (ROWS > 1) ? waddr_full[FULL_AW-1:7] : {ROW_W{1'b0}};
+      wire [ROW_W-1:0] rrow = raddr_full[FULL_AW-1:7];
+      wire [ROW_W-1:0] wrow = waddr_full[FULL_AW-1:7];
       wire [PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
       wire [PAD_W-1:0] rdata_row[0:ROWS-1];
       reg [ROW_W-1:0] rrow_q;

@@ -131,6 +131,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Decoder slot turnaround at 8 iterations on the 12-row code (plan: 20 cycles, 101 cycles per floor codeword) | 20 cycles (24 once in 36), 101.0 cycles per floor codeword, when the last iteration is announced, as the scheduler does for codewords that end at the floor, the cap or a refused grant. 24 cycles (28 once), 102.0, when the stop is decided at the boundary, as for converged codewords and forced stops | `make test TESTS="dc_turnaround dc_turnaround_decided"` |
 | Forced stops, 987-bit codewords at `Z = 16` (specification: no overflow while four consecutive codewords start at least 72 cycles apart) | no overflow at one codeword every 30 cycles, and none at 75 cycles for four. Above the limit, at 7.4 cycles per codeword, bursts are aborted on overflow and counted | `make test TESTS="test_high_water_no_overflow test_overflow_above_capacity"` |
 | Forced stops at full size, `Z = 256` codewords of the 12-row code at the full line rate, and a 64-column code at `Z = 256` | the two overflow tests pass with no overflow, and `test_sched_stop_per_lift` stops exactly one codeword below the floor for each codeword that lifts the ingest level to the high-water mark, 8 of 8 over its eight spacings | `make forced-stops-256` |
+| Delivery at the full line rate: full codewords of the 64-column code at minimum guard, each converging in its first iteration, sink always ready (specification: the beats of a packet leave in consecutive cycles; target 1: no codeword dropped) | At `ZMAX=64`, 131 codewords in 15 bursts at seed 1: none aborted, no gap inside a packet, decoded records 29.6 cycles apart while the line runs, as the codewords start (3,537 beats in 3,876 cycles). At `ZMAX` 128 and 256 with `Z = ZMAX`, 601 codewords each: none aborted, no gap, records 59.1 and 118.1 cycles apart, as the codewords start. 7.1 minutes on two cores for both | `make test TESTS=test_line_rate_delivery`, `make delivery-rate` |
 | Ingest write path over every geometry class at `ZMAX=64` (a cycle model of the cut and the four run sources) | 194,878 geometries, every transmitted position written exactly once, no slot fed by two sources in a cycle; each of 3 deliberate faults of the model caught | `make ingest-sweep` |
 | Shortening sweep over every RAM offset at the top level | passes | `make test TESTS=test_shortening_sweep_full` |
 | RTL coverage over the CI list (target: 90 % of lines and branches) | 100 % of lines (2,338) and branches (818) that remain after the exclusions: checker files, macro models and library wrappers, and 6 lines each with its reason (four state defaults and the paths of a codeword under one word). All 11 cover points of the test plan with every bin, the high-water case with noisy codewords in all four decoder slots among them, and the checkers' cover properties | `make coverage` |
@@ -138,12 +139,12 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Decoder and scheduler checkers against planted faults | 18 of 19 faults stopped by an assertion of the bound checkers, 1 missed, on the tree before the scheduler checker was rewritten on ports. Its 12 scheduler faults again after the rewrite: 11 caught, the same one missed | `make checker-faults` |
 | Mutants (30 rows, deliberate test bugs) | 22 killed, 7 proved equivalent and not simulated, 1 survivor waived with its reason (M33, listed below), 0 not counted, 333 s on 2 cores in the CI run below. M01, M12, M13, M14 and M19 stop the line, and each runs a shorter test that ends on its cycle watchdog | `make mutants` |
 | Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 195 s | `make equiv` |
-| Gate-level reset from X in Icarus, every unit, decoder part and ingest engine as its netlist at `ZMAX=64` (the 15 netlists below, column slices, check-node groups, `nh_dc` and `nh_top` at RTL), on this tree | 0 unknown control outputs in the 32 cycles after reset. Icarus compiled for 15 minutes (8.0 GB) and simulated for 92 s, 16.6 minutes in all on two shared cores | `make gl-reset` |
-| Gate-level netlists at `ZMAX=64` on this tree, synthesized one at a time | `nh_dc_msg` 19,822 cells, `nh_dc_load` 28,074, `nh_dc_unload` 35,068, `nh_dc_ctl` 16,151, `nh_co` 100,764, `nh_gs` 66,674, `nh_ro` 70,468, `nh_rg` 43,127, `nh_ct` 7,586, `nh_sc` 3,976, `nh_ig` 18,122, `nh_ig_place` 18,599, `nh_ig_write` 43,222, `nh_ig_open` 27,649 and `nh_ig_rd` 22,227, 521,529 in all with each module counted once. Eight of them were made on one shared core, where Yosys took from 1.4 minutes (`nh_dc_load`) to 13.4 minutes (`nh_ro`). The correlator was split into nine groups after that, so `nh_co` was made again with `nh_sc` and the ingest parts in a second run of 20 minutes on two shared cores (9.8 minutes for `nh_co`, 4.6 for `nh_ig_write` and at most 1.4 for each of the others) | `make gl-netlists` |
-| `test_burst_mix` with the decoder parts in gates (`nh_dc_msg`, `nh_dc_load`, `nh_dc_unload`, `nh_dc_ctl`, 99,115 cells), the column slices and check-node groups at RTL, on this tree | passes at seed 1. The model builds in 52 minutes on a shared core (1,205 s of CPU time, 2.0 GB) and the test runs in 26 s | `make gl-test-decoder` |
-| `test_burst_mix` with `nh_ig` and its four `nh_ig_place` in gates (92,479 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 39 minutes on a shared core and the test runs in 84 s | `make gl-test-ingest` |
-| `test_burst_mix` with `nh_co` and `nh_gs` in gates (167,438 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 21 minutes on two shared cores (830 s in Verilator and 452 s of C++, 1,714 s of CPU time, 3.5 GB) and the test runs in 26 s | `make gl-test-line` |
-| `test_burst_mix` with `nh_ro`, `nh_rg`, `nh_ct` and `nh_sc` in gates (125,157 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 11 minutes on two shared cores (371 s in Verilator and 313 s of C++, 985 s of CPU time, 2.5 GB) and the test runs in 18 s | `make gl-test-output` |
+| Gate-level reset from X in Icarus, every unit, decoder part and ingest engine as its netlist at `ZMAX=64` (the 15 netlists below, column slices, check-node groups, `nh_dc` and `nh_top` at RTL), on this tree | 0 unknown control outputs in the 32 cycles after reset, 4.5 minutes in all (compile and simulation) on four cores | `make gl-reset` |
+| Gate-level netlists at `ZMAX=64` on this tree | `nh_dc_msg` 19,822 cells, `nh_dc_load` 28,074, `nh_dc_unload` 35,068, `nh_dc_ctl` 16,151, `nh_co` 100,764, `nh_gs` 66,674, `nh_ro` 70,960 (with 8 `fakeregfile_128x64`), `nh_rg` 43,127, `nh_ct` 7,586, `nh_sc` 3,965, `nh_ig` 18,122, `nh_ig_place` 18,599, `nh_ig_write` 43,222, `nh_ig_open` 27,649 and `nh_ig_rd` 22,227, 522,010 in all with each module counted once. All 15 were made in about 5 minutes with four jobs on four cores, the longest being `nh_co` at 3.9 minutes | `make gl-netlists` |
+| `test_burst_mix` with the decoder parts in gates (`nh_dc_msg`, `nh_dc_load`, `nh_dc_unload`, `nh_dc_ctl`, 99,115 cells), the column slices and check-node groups at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 228 s on four cores (2.1 GB) and the test runs in 6 s | `make gl-test-decoder` |
+| `test_burst_mix` with `nh_ig` and its four `nh_ig_place` in gates (92,518 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 166 s on four cores (1.6 GB) and the test runs in 6 s | `make gl-test-ingest` |
+| `test_burst_mix` with `nh_co` and `nh_gs` in gates (167,438 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 353 s on four cores (3.5 GB) and the test runs in 7 s | `make gl-test-line` |
+| `test_burst_mix` with `nh_ro`, `nh_rg`, `nh_ct` and `nh_sc` in gates (125,638 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 255 s on four cores and the test runs in 6 s | `make gl-test-output` |
 | `bash .ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` | 28.0 minutes (1,677 s), exit 0, with the machine's other cores running a layout and other simulations: `make test` 1,120 s with `make lint` (879 s) and then `make elab` (156 s) beside it, then `make formal` 202 s beside `make coverage` 3 s, then `make mutants` 333 s. The top-level model took 180 s to build. Lint at `ZMAX=256` takes the most memory (7.3 GB). The tree measured is this one before the last change to the scheduler unit testbench, which passes `make test-sc` at seeds 1 to 8 | |
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
