@@ -139,12 +139,12 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Decoder and scheduler checkers against planted faults | 18 of 19 faults stopped by an assertion of the bound checkers, 1 missed, on the tree before the scheduler checker was rewritten on ports. Its 12 scheduler faults again after the rewrite: 11 caught, the same one missed | `make checker-faults` |
 | Mutants (30 rows, deliberate test bugs) | 22 killed, 7 proved equivalent and not simulated, 1 survivor waived with its reason (M33, listed below), 0 not counted, 333 s on 2 cores in the CI run below. M01, M12, M13, M14 and M19 stop the line, and each runs a shorter test that ends on its cycle watchdog | `make mutants` |
 | Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 195 s | `make equiv` |
-| Gate-level reset from X in Icarus, every unit, decoder part and ingest engine as its netlist at `ZMAX=64` (the 15 netlists below, column slices, check-node groups, `nh_dc` and `nh_top` at RTL), on this tree | 0 unknown control outputs in the 32 cycles after reset, 4.5 minutes in all (compile and simulation) on four cores | `make gl-reset` |
+| Gate-level reset from X in Icarus, every unit, decoder part and ingest engine as its netlist at `ZMAX=64` (the 15 netlists below, column slices, check-node groups, `nh_dc` and `nh_top` at RTL), on this tree | 0 unknown control outputs in the 32 cycles after reset. 9.5 minutes on two cores (8.1 GB), with eight of the netlists made again first | `make gl-reset` |
 | Gate-level netlists at `ZMAX=64` on this tree | `nh_dc_msg` 19,822 cells, `nh_dc_load` 28,074, `nh_dc_unload` 35,068, `nh_dc_ctl` 16,151, `nh_co` 100,764, `nh_gs` 66,674, `nh_ro` 70,960 (with 8 `fakeregfile_128x64`), `nh_rg` 43,127, `nh_ct` 7,586, `nh_sc` 3,965, `nh_ig` 18,122, `nh_ig_place` 18,599, `nh_ig_write` 43,222, `nh_ig_open` 27,649 and `nh_ig_rd` 22,227, 522,010 in all with each module counted once. All 15 were made in about 5 minutes with four jobs on four cores, the longest being `nh_co` at 3.9 minutes | `make gl-netlists` |
 | `test_burst_mix` with the decoder parts in gates (`nh_dc_msg`, `nh_dc_load`, `nh_dc_unload`, `nh_dc_ctl`, 99,115 cells), the column slices and check-node groups at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 228 s on four cores (2.1 GB) and the test runs in 6 s | `make gl-test-decoder` |
 | `test_burst_mix` with `nh_ig` and its four `nh_ig_place` in gates (92,518 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 166 s on four cores (1.6 GB) and the test runs in 6 s | `make gl-test-ingest` |
 | `test_burst_mix` with `nh_co` and `nh_gs` in gates (167,438 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 353 s on four cores (3.5 GB) and the test runs in 7 s | `make gl-test-line` |
-| `test_burst_mix` with `nh_ro`, `nh_rg`, `nh_ct` and `nh_sc` in gates (125,638 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 255 s on four cores and the test runs in 6 s | `make gl-test-output` |
+| `test_burst_mix` with `nh_ro`, `nh_rg`, `nh_ct` and `nh_sc` in gates (125,638 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 341 s on two cores and the test runs in 7 s | `make gl-test-output` |
 | `bash .ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` | 28.0 minutes (1,677 s), exit 0, with the machine's other cores running a layout and other simulations: `make test` 1,120 s with `make lint` (879 s) and then `make elab` (156 s) beside it, then `make formal` 202 s beside `make coverage` 3 s, then `make mutants` 333 s. The top-level model took 180 s to build. Lint at `ZMAX=256` takes the most memory (7.3 GB). The tree measured is this one before the last change to the scheduler unit testbench, which passes `make test-sc` at seeds 1 to 8 | |
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
