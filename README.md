@@ -124,7 +124,7 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Delimiter misses at sign-bit error rate 1e-2 (target 4: at most 10 in 10,000) | 0 in 10,000 bursts (64-bit delimiter, `max_err` 8, 4-word window), on an earlier tree with the same correlator | `make delineation SEED=4` |
 | False locks in noise-only windows (target 4: none in 10,000) | 0 in 10,000, on the same earlier tree | `make delineation SEED=4` |
 | Fixed point against floating normalized min-sum at FER 1e-2 (target 3: within 0.25 dB) | 0.117 dB (3.048 against 2.931 dB Eb/N0, rate-0.81 code at `Z = 256`, 20,000 codewords per point, 16 iterations) | `make accuracy` |
-| Tests in the CI list | 63 passed, 0 failed, 2 known failures (listed below) at seed 1: TLM self-check, model self-tests, 55 top-level tests, the correlator, decoder, scheduler and per-ONU counter unit testbenches, and the decodes of the two decoder turnaround runs, whose turnaround figures are the two known failures | `make test` |
+| Tests in the CI list | 64 passed, 0 failed, 2 known failures (listed below) at seed 1: TLM self-check, model self-tests, 56 top-level tests, the correlator, decoder, scheduler and per-ONU counter unit testbenches, and the decodes of the two decoder turnaround runs, whose turnaround figures are the two known failures | `make test` |
 | Target 1 operating point: the Eb/N0 at which the burst mix, each codeword decoded on its own, averages the most iterations without going above 8 | 3.10 dB at `Z = 256` (8.69, 7.88 and 7.28 iterations at 3.05, 3.10 and 3.15 dB over 1,000 bursts) | `make operating-point` |
 | Target 1, line rate at minimum guard, a quarter of the bursts short, 3.10 dB, sink always ready (target: no codeword dropped or stopped by the high-water mark, at up to 8 iterations on average, at `ZMAX=256`) | 1,140 codewords in 200 bursts (53 short), none dropped, none stopped, 7.88 iterations on average (7.91 when each is decoded on its own), 30 failed | `make target1` |
 | Target 2, 4 noisy ONUs of 32 at 2.0 dB, quiet ones at 3.15 dB, line at 0.965 words per cycle (target: quiet codewords bit-exact and within 1,500 cycles at `ZMAX=256`) | 496 of 496 quiet codewords match their isolated decode, at most 903 cycles (mean 642) from the last coded bit to the last beat | `make target2` |
@@ -134,18 +134,18 @@ process, as many at a time as there are cores (`JOBS` overrides this).
 | Delivery at the full line rate: full codewords of the 64-column code at minimum guard, each converging in its first iteration, sink always ready (specification: the beats of a packet leave in consecutive cycles; target 1: no codeword dropped) | At `ZMAX=64`, 131 codewords in 15 bursts at seed 1: none aborted, no gap inside a packet, decoded records 29.6 cycles apart while the line runs, as the codewords start (3,537 beats in 3,876 cycles). At `ZMAX` 128 and 256 with `Z = ZMAX`, 601 codewords each: none aborted, no gap, records 59.1 and 118.1 cycles apart, as the codewords start. 7.1 minutes on two cores for both | `make test TESTS=test_line_rate_delivery`, `make delivery-rate` |
 | Ingest write path over every geometry class at `ZMAX=64` (a cycle model of the cut and the four run sources) | 194,878 geometries, every transmitted position written exactly once, no slot fed by two sources in a cycle; each of 3 deliberate faults of the model caught | `make ingest-sweep` |
 | Shortening sweep over every RAM offset at the top level | passes | `make test TESTS=test_shortening_sweep_full` |
-| RTL coverage over the CI list (target: 90 % of lines and branches) | 100 % of lines (2,338) and branches (818) that remain after the exclusions: checker files, macro models and library wrappers, and 6 lines each with its reason (four state defaults and the paths of a codeword under one word). All 11 cover points of the test plan with every bin, the high-water case with noisy codewords in all four decoder slots among them, and the checkers' cover properties | `make coverage` |
-| Formal proofs | 17 of 17 runs pass, 202 s on 2 cores in the CI run below: the proofs of ingest slots, the burst table (with the naming of free entries), the global counters and the per-ONU counters unbounded; reorder order and owners bounded to 18 cycles, its progress to 30, code slot uses in the sequencer to 40, decoder slot control and message banks to 30, the decoder's push budget and held codewords on 4-row codes to 56, the scheduler to 24, code table uses to 30; 6 cover runs reached. 27 of 27 planted faults caught | `make formal`, `make formal-faults` |
+| RTL coverage over the CI list (target: 90 % of lines and branches) | 100 % of lines (2,340) and branches (820) that remain after the exclusions: checker files, macro models and library wrappers, and 6 lines each with its reason (four state defaults and the paths of a codeword under one word). All 11 cover points of the test plan with every bin, the high-water case with noisy codewords in all four decoder slots among them, and the checkers' cover properties | `make coverage` |
+| Formal proofs | 17 of 17 runs pass, 224 s on 2 cores in the CI run below: the proofs of ingest slots, the burst table (with the naming of free entries), the global counters and the per-ONU counters unbounded; reorder order and owners bounded to 18 cycles, its progress to 30, code slot uses in the sequencer to 40, decoder slot control and message banks to 30, the decoder's push budget and held codewords on 4-row codes to 56, the scheduler to 24, code table uses to 30; 6 cover runs reached. 27 of 27 planted faults caught | `make formal`, `make formal-faults` |
 | Decoder and scheduler checkers against planted faults | 18 of 19 faults stopped by an assertion of the bound checkers, 1 missed, on the tree before the scheduler checker was rewritten on ports. Its 12 scheduler faults again after the rewrite: 11 caught, the same one missed | `make checker-faults` |
-| Mutants (30 rows, deliberate test bugs) | 22 killed, 7 proved equivalent and not simulated, 1 survivor waived with its reason (M33, listed below), 0 not counted, 333 s on 2 cores in the CI run below. M01, M12, M13, M14 and M19 stop the line, and each runs a shorter test that ends on its cycle watchdog | `make mutants` |
-| Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 195 s | `make equiv` |
+| Mutants (30 rows, deliberate test bugs) | 22 killed, 7 proved equivalent and not simulated, 1 survivor waived with its reason (M33, listed below), 0 not counted, 353 s on 2 cores in the CI run below. M01, M12, M13, M14 and M19 stop the line, and each runs a shorter test that ends on its cycle watchdog | `make mutants` |
+| Equivalence proofs of 7 mutant rows from reset | 7 proved, the control row refuted, 91 s | `make equiv` |
 | Gate-level reset from X in Icarus, every unit, decoder part and ingest engine as its netlist at `ZMAX=64` (the 15 netlists below, column slices, check-node groups, `nh_dc` and `nh_top` at RTL), on this tree | 0 unknown control outputs in the 32 cycles after reset. 9.5 minutes on two cores (8.1 GB), with eight of the netlists made again first | `make gl-reset` |
 | Gate-level netlists at `ZMAX=64` on this tree | `nh_dc_msg` 19,822 cells, `nh_dc_load` 28,074, `nh_dc_unload` 35,068, `nh_dc_ctl` 16,151, `nh_co` 100,764, `nh_gs` 66,674, `nh_ro` 70,960 (with 8 `fakeregfile_128x64`), `nh_rg` 43,127, `nh_ct` 7,586, `nh_sc` 3,965, `nh_ig` 18,122, `nh_ig_place` 18,599, `nh_ig_write` 43,222, `nh_ig_open` 27,649 and `nh_ig_rd` 22,227, 522,010 in all with each module counted once. All 15 were made in about 5 minutes with four jobs on four cores, the longest being `nh_co` at 3.9 minutes | `make gl-netlists` |
-| `test_burst_mix` with the decoder parts in gates (`nh_dc_msg`, `nh_dc_load`, `nh_dc_unload`, `nh_dc_ctl`, 99,115 cells), the column slices and check-node groups at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 228 s on four cores (2.1 GB) and the test runs in 6 s | `make gl-test-decoder` |
-| `test_burst_mix` with `nh_ig` and its four `nh_ig_place` in gates (92,518 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 166 s on four cores (1.6 GB) and the test runs in 6 s | `make gl-test-ingest` |
-| `test_burst_mix` with `nh_co` and `nh_gs` in gates (167,438 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 353 s on four cores (3.5 GB) and the test runs in 7 s | `make gl-test-line` |
+| `test_burst_mix` with the decoder parts in gates (`nh_dc_msg`, `nh_dc_load`, `nh_dc_unload`, `nh_dc_ctl`, 99,115 cells), the column slices and check-node groups at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 417 s on two cores (2.1 GB) and the test runs in 8 s | `make gl-test-decoder` |
+| `test_burst_mix` with `nh_ig` and its four `nh_ig_place` in gates (92,518 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 250 s on two cores (1.6 GB) and the test runs in 6 s | `make gl-test-ingest` |
+| `test_burst_mix` with `nh_co` and `nh_gs` in gates (167,438 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 480 s on two cores (3.5 GB) and the test runs in 6 s | `make gl-test-line` |
 | `test_burst_mix` with `nh_ro`, `nh_rg`, `nh_ct` and `nh_sc` in gates (125,638 cells), the rest at RTL, on this tree | passes at seed 1: 40 bursts, 79 records, 78 decoded and 1 aborted, each matched against the model. The model builds in 341 s on two cores and the test runs in 7 s | `make gl-test-output` |
-| `bash .ci/run` on a clean clone with an empty HOME, under `taskset -c 0,1` | 28.0 minutes (1,677 s), exit 0, with the machine's other cores running a layout and other simulations: `make test` 1,120 s with `make lint` (879 s) and then `make elab` (156 s) beside it, then `make formal` 202 s beside `make coverage` 3 s, then `make mutants` 333 s. The top-level model took 180 s to build. Lint at `ZMAX=256` takes the most memory (7.3 GB). The tree measured is this one before the last change to the scheduler unit testbench, which passes `make test-sc` at seeds 1 to 8 | |
+| `bash .ci/run` on a clean clone with an empty HOME, under `taskset -c 2,3` | 28.2 minutes (1,689 s), exit 0, with the machine's other cores running a layout and gate-level simulations: `make test` 1,095 s with `make lint` (866 s) and then `make elab` (129 s) beside it, then `make formal` 224 s beside `make coverage` 2 s, then `make mutants` 353 s. The top-level model took 365 s to build. Lint at `ZMAX=256` took the most memory (7.3 GB) when last measured, on an earlier tree | |
 
 Synthesis at `ZMAX=256` with the stock flow on ASAP7, before placement
 (ideal clocks, no buffering, no wire load, 972 ps assumed on each unit's
