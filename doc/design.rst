@@ -975,8 +975,9 @@ Reorder and delivery
 --------------------
 
 Reorder holds 48 descriptors and 144 pages of ``PAGE_BITS``. A codeword
-reserves a descriptor and its pages at admission and frees them as its last
-beat leaves. Delivery picks the oldest complete descriptor whose predecessor in
+reserves a descriptor and its pages at admission and frees them once its last
+page has been read for delivery, or once it has been discarded after an
+abort. Delivery picks the oldest complete descriptor whose predecessor in
 its burst has been delivered, so bursts can overtake each other while the
 codewords of one burst keep their order.
 
@@ -984,9 +985,12 @@ The page memory has a write port for the unload and a read port of its own
 for delivery. A page holds only two beats at ``ZMAX=64``, and the unload of a
 full codeword writes 13 pages in as many cycles, so delivery could not keep
 up with the line if it had to wait for those writes. Delivery reads ahead
-into two page buffers of flops, which keeps the output at one beat per cycle
-whenever a decoded codeword is waiting. The
-two ports never meet on one page, because a page is read only after its
-codeword is complete and is written again only after its last beat has left.
+into two page buffers of flops, so the beats of a packet leave one per cycle
+while the sink is ready, and full codewords of a 12-row, 64-column code
+without puncturing leave as fast as the line brings them. The two ports never
+meet on one page. Delivery reads only pages of descriptors it has taken,
+which are complete and are never discarded, and the unload writes only free
+pages. The reorder checker asserts in every simulation that a read names
+neither a free page nor the page being written.
 At 144 pages the memory is two rows of ``fakeregfile_128x64`` macros,
 ``PAGE_BITS / 64`` wide (8 macros at ``ZMAX=64``, 32 at ``ZMAX=256``).

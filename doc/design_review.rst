@@ -12,7 +12,11 @@ close coverage gaps added C2, the fix of the burst table's entry lifetime
 added C3 to C5, and moving the per-ONU counters to full rate added P1. The
 ingest write path that writes whole tiles in place of the assembly engines
 was reviewed the same way, and added W1 to W5. A test of delivery at the full
-line rate added O1. The table keeps each failing
+line rate added O1, and a review of its fix, the page memory's read port,
+added O2 to O4. That review worked through reads and writes of one page in
+one cycle, aborts during an unload, the read-ahead cycle by cycle at
+``ZMAX=64``, the abort and progress bounds and the pool sizing, and found no
+fault in the fix itself. The table keeps each failing
 case, its severity, the fix that is now in
 the design, and the test or run that covers it. The status column says whether
 that test or run exists and passes in this tree, as run with the make target
@@ -387,3 +391,32 @@ named in the README.
      - ``test_line_rate_delivery`` at ``ZMAX=64``; ``make delivery-rate`` at
        ``ZMAX`` 128 and 256
      - passes
+   * - O2
+     - The output takes one record beat and ``ceil((K - s) / 128)`` payload
+       beats per codeword, punctured positions included. The 12-row code at
+       ``Z = 256`` with ``p = 4,096`` needs 105 output cycles for a codeword
+       that arrives every 88.5 cycles, and a 4-row, 64-column code at
+       ``Z = 64`` needs 31 for 29.5, so reorder fills and ingest overflows with
+       the sink always ready.
+     - Medium
+     - None yet. The limit is not stated in the interface specification.
+     - None
+     - open, listed in the README's known issues
+   * - O3
+     - A record of the burst taken for delivery before an abort takes effect
+       can leave after a held packet as a normal record. The Aborts section
+       allows that split, but the table of meeting requests says the aborted
+       records follow the held packet.
+     - Low
+     - None yet
+     - ``test_abort_in_payload`` at ``SEED=3``
+     - open. The test expects such a record to be aborted and fails this way
+       at seeds 3 and 4 (listed in the README's known issues)
+   * - O4
+     - A reset in the middle of a packet stops it without ``out_tlast``, which
+       the new rule for the beats of a packet did not allow.
+     - Low
+     - The specification states the cut and that the first beat after reset
+       is a record.
+     - None
+     - not checked by a test

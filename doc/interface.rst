@@ -25,7 +25,8 @@ Reset clears every piece of state: the burst table, the frame counter and its
 synchronization, every ingest slot, decoder slot, reorder descriptor and page,
 the code slots (both become invalid), the profiles (all disabled), the
 counters, and every register to its default. Bursts in progress are forgotten
-and yield no further records.
+and yield no further records. A packet on the output is cut without
+``out_tlast``, and the first beat after reset is a record.
 
 While the logic behind a port is in reset, the port accepts no transfer:
 ``grant_tready`` and ``out_tvalid`` are low, ``pready`` is low, and soft bits
@@ -552,7 +553,8 @@ Packets of different bursts can leave in any order. A burst's codewords can
 overtake those of an earlier burst, for example when the earlier one is still
 decoding a slow codeword.
 
-While the sink is ready, the beats of a packet leave in consecutive cycles.
+While the sink is ready, the beats of a packet leave in consecutive cycles,
+unless a reset cuts the packet.
 
 The sink must keep up with the line. A full codeword of the 12-row code at
 ``Z = 256`` arrives every 118 cycles and leaves as 105 beats (one record and

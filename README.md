@@ -220,15 +220,25 @@ copies of one 16-lane group (`nh_co_group`, 9,005 cells before placement in
 `make syn-unit-nh_co_group-64`), and the group runs in its place. Only the
 modules below have been through the whole flow with these constraints. Each
 has 0 router DRC violations, 0 unrouted nets and no port without drive or
-load.
+load. All ran on this tree, except the reorder abort, age and feed modules,
+which ran on the tree before the reorder page memory gained its read port.
+Their sources were the same, and the flow then lacked only the Liberty and
+LEF files of the new macro. The runs took two threads, and four for the
+reorder page memory and output. The flow's macro placer places the page
+memory's 8 macros.
 
 | Module | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery WC / BC (ps) | Removal WC / BC (ps) | Run time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `nh_dc_col` | 33,951 | 4,538.8 | +66.8 / +460.7 | +36.7 / +1.8 | +1,499.2 / +1,642.5 | +80.7 / +22.6 | 68 min, 10.8 GB |
-| `nh_dc_ctl` | 21,882 | 3,146.9 | +53.6 / +440.4 | +39.3 / +10.6 | +1,219.8 / +1,489.0 | +80.4 / +33.3 | 41 min, 7.0 GB |
-| `nh_dc_cnode` | 10,675 | 1,053.9 | +159.5 / +484.4 | +81.8 / +25.3 | no reset | no reset | 25 min, 4.0 GB |
-| `nh_sc` | 4,138 | 459.3 | +67.5 / +557.4 | +36.3 / +7.4 | +1,346.7 / +1,554.4 | +83.9 / +35.5 | 11 min, 3.0 GB |
-| `nh_gs_line` | 280 | 30.6 | +363.9 / +597.2 | +28.9 / +7.7 | +1,607.9 / +1,690.2 | +79.8 / +30.5 | 3 min, 1.1 GB |
+| `nh_dc_ctl` | 21,882 | 3,146.9 | +53.6 / +440.4 | +39.3 / +10.6 | +1,219.8 / +1,489.0 | +80.4 / +33.3 | 36 min, 6.7 GB |
+| `nh_dc_cnode` | 10,675 | 1,053.9 | +159.5 / +484.4 | +81.8 / +25.3 | no reset | no reset | 16 min, 3.7 GB |
+| `nh_sc` | 4,138 | 459.3 | +67.5 / +557.4 | +36.3 / +7.4 | +1,346.7 / +1,554.4 | +83.9 / +35.5 | 8 min, 2.8 GB |
+| `nh_gs_line` | 280 | 30.6 | +363.9 / +597.2 | +28.9 / +7.7 | +1,607.9 / +1,690.2 | +79.8 / +30.5 | 2 min, 1.0 GB |
+| `nh_ro_pages` | 13,004 | 4,046.1 | +576.5 / +1,214.2 | +53.5 / +6.7 | +1,201.7 / +1,476.6 | +80.0 / +32.6 | 17 min, 6.1 GB |
+| `nh_ro_out` | 7,132 | 990.6 | +583.6 / +692.2 | +36.3 / +5.8 | +1,476.3 / +1,621.8 | +83.8 / +28.1 | 8 min, 3.3 GB |
+| `nh_ro_abort` | 17,196 | 2,305.9 | +698.3 / +1,270.3 | +43.5 / +6.4 | +1,229.2 / +1,513.8 | +66.9 / +26.1 | 34 min, 5.4 GB |
+| `nh_ro_age` | 7,037 | 977.4 | +178.8 / +494.2 | +72.9 / +6.9 | +1,013.2 / +1,386.8 | +72.9 / +29.1 | 23 min, 3.1 GB |
+| `nh_ro_feed` | 4,016 | 526.4 | +370.1 / +592.9 | +30.7 / +6.7 | +1,438.1 / +1,608.1 | +74.5 / +29.3 | 6 min, 1.9 GB |
 
 The reset of each unit comes from its own release register in `nh_top`,
 which the two-flop synchronizer feeds as data. `make syn-reset` synthesizes
@@ -247,9 +257,10 @@ laid out, so no run repairs the two hold figures (see the known issues).
 | Decoder slot turnaround after a stop decided at the boundary is 24 cycles against the planned 20 | The scheduler announces the last iteration of every codeword that ends at the floor, the cap or a refused grant, and those get 20 cycles, except one pair in 36 that gets 24 when a slot stops within about 20 cycles of another and its load or unload waits (`dc_turnaround_figure`, a listed failing result). Converged codewords and forced stops are decided at the boundary and cost 24, and 28 once in 36 (`dc_turnaround_decided_figure`, a listed failing result). The decode of every codeword of both runs is checked against the model as `dc_turnaround` and `dc_turnaround_decided`, which pass |
 | Target 1 failures at its operating point | At 3.10 dB, 30 of the 1,140 codewords end failed, against about 4 that the model does not converge within the cap when each is decoded on its own. The others are refused extra iterations by the shared pool at full load. The target counts no dropped codeword, and none is dropped |
 | The forced-stop limit is run outside CI at full size | `make forced-stops-256` runs the forced-stop tests at `ZMAX=256` with `Z = 256` codewords, so the specification's rate above which overflow always follows is checked only at `ZMAX=64` in CI. The limit itself comes from the design's figures and a cycle model that is not in the tree |
+| The output cannot keep up with the line for some legal profiles | The output takes one record beat and `ceil((K - s) / 128)` payload beats per codeword, punctured positions included, while the line brings a codeword every `(N - p - s) / 138.9` cycles. Puncturing shortens the line time but not the output time, and codes with more information columns need more beats. For example, the 12-row code at `Z = 256` with `p = 4,096` needs 105 output cycles for a codeword that arrives every 88.5 cycles, and a 4-row, 64-column code at `Z = 64` needs 31 cycles for 29.5. With the sink ready in every cycle such a line fills reorder and overflows ingest, although the specification's 89 % and its forced-stop limit suggest that it would not. The specification does not state this limit. Found by reading the specification, not run |
 | The decoder is 2.6 times the planned size | About 11.7 million cells at `ZMAX=256` against 4.5 million (`make syn-model-nh_dc_col-256` and the other decoder parts). The column slice is 139,638 cells, of which the posterior flops with their hold selects (ASAP7 has no enable flop, and the flow does not use its clock gate) and the per-entry subtract and add dominate |
 | Synthesis is before placement and partly dated | `make synth` was not run on this tree. The table's figures are before placement, with negative hold wherever a port or flop drives a flop or macro directly. `nh_dc`, `nh_top`, `nh_co`, `nh_ro`, `nh_ct` and `nh_sc` were timed over earlier models. The control unit's `p1_slot` drives the 64 column slices unbuffered (fanout 65, 3.3 ns slew) in synthesis, and its layout, which drives the load of those 65 inputs, meets every check. `make synth` from a clean tree takes hours one job at a time |
-| Layout is incomplete | Five modules of `make pnr` have been through the whole flow with the port loads, driving cells, output hold and reset checks of the current constraints, and each passes every check: the column slice, the decoder control, the check node, the scheduler and the sequencer's line unit. The message memory (69,750 cells and 44 macros, without the global placer's routability mode) was run twice. In the second run placement, clock tree and global routing finished with no overflow and +387 ps of setup at global route, and detailed routing on two threads brought its violations from 17,573 to 4 in six passes and to 1 within the seventh, at 18.7 GB of peak memory after 2.5 hours, when it was killed for memory beside other builds. The first run was stopped at 13 GB in its first pass. The load engine, on a die sized for its pins (1.2 % utilization), spent 90 minutes in the timing-driven buffering of global placement in an earlier run without an end in sight and was stopped. The unload engine, the ingest parts, `nh_rg_onu`, `nh_ct`, the other sub-modules of `nh_gs` and `nh_ro`, and the correlator's group have not been run. `nh_gs` (66,674 cells) and `nh_ro` (70,468) are past the 60,000 cells that one run routes here, so only their sub-modules are listed, and their own logic, the rest of `nh_co` (about 27,000 cells) and the own logic of `nh_ig`, `nh_dc`, `nh_rg` and `nh_top` are in no run |
+| Layout is incomplete | Ten modules of `make pnr` have been through the whole flow with the port loads, driving cells, output hold and reset checks of the current constraints, and each passes every check: the column slice, the decoder control, the check node, the scheduler, the sequencer's line unit and the five sub-modules of reorder. The message memory (69,750 cells and 44 macros, without the global placer's routability mode) was run twice. In the second run placement, clock tree and global routing finished with no overflow and +387 ps of setup at global route, and detailed routing on two threads brought its violations from 17,573 to 4 in six passes and to 1 within the seventh, at 18.7 GB of peak memory after 2.5 hours, when it was killed for memory beside other builds. The first run was stopped at 13 GB in its first pass. The load engine, on a die sized for its pins (1.2 % utilization), spent 90 minutes in the timing-driven buffering of global placement in an earlier run without an end in sight and was stopped. The unload engine, the ingest parts, `nh_rg_onu`, `nh_ct`, the other sub-modules of `nh_gs`, and the correlator's group have not been run. `nh_gs` (66,674 cells) and `nh_ro` (70,960) are past the 60,000 cells that one run routes here, so only their sub-modules are listed, and their own logic, the rest of `nh_co` (about 27,000 cells) and the own logic of `nh_ig`, `nh_dc`, `nh_rg` and `nh_top` are in no run |
 | Reset release hold before placement | `make syn-reset` fails at the fast corner before placement: hold from the synchronizer into the release registers is -4.5 ps and removal at the two input flops of `nh_top` that its own release register clears is -22.2 ps, both flop-to-flop paths with ideal clocks and no hold buffering. Setup, recovery and every unit register's arrival at its unit's `rst_n` pass at both corners. `nh_top` is not laid out, so no run repairs them |
 | Gate-level test is partial | On this tree all 15 netlists have been synthesized, `make gl-reset` passes with every one of them in, and the `decoder`, `line`, `output` and `ingest` groups of `test_burst_mix` pass at seed 1. The `ingest-write` group (`nh_ig_write`, `nh_ig_open`, `nh_ig_rd`, 93,098 cells) has never run. The column slices, check-node groups, `nh_dc`'s own wiring and `nh_top` stay at RTL, the bound checkers are left out, and Verilator uses the harness's own flop models, because it cannot read the PDK's flop tables. One model with every netlist would need about 15 GB. The build of one model with all 185,577 cells of ingest passed 3.4 GB and was terminated (signal 15) after 58 minutes in Verilator, so ingest is tested in two groups |
 | The ingest write path's bound is shown on a model | `make ingest-sweep` checks a cycle model of the cut and the four run sources, not the RTL, and sweeps codes with `K` up to 160 after reducing puncturing of 64 or more to a swept case. Longer codes and the mapping of tiles to RAM words at `ZMAX` 128 and 256 are covered by the RTL tests (the shortening sweeps, the lane offsets, the forced stops at full size) and by the ingest checker's assertions in every test, not exhaustively |
@@ -259,11 +270,11 @@ laid out, so no run repairs the two hold figures (see the known issues).
 | One mutant row is waived | M33, a reset value of the cut's open-codeword flag, survives every test: each burst's first word ignores the flag and writes it, and before that it reaches only `ig_cmd_fresh` while no command is valid. The miter compares outputs without their valid, so `make equiv` refutes it in cycle 0 and the row is waived with that reason |
 | Assertion changes | The decoder can withdraw a free slot in the cycle of the scheduler's load pulse while four unloads wait (the fix of D2), and the load still lands. The decoder's and the scheduler's checkers check the slot against the decision cycle (row D4) |
 | The abort bound's conditions | The specification bounds the time from a collision or miss to the first aborted record (16 + 3·`ZMAX`/16 cycles) while the sink is always ready and no other abort is decided. It was derived by reading the design, not proved. `test_abort_stages` checks it with a sink that is ready in 80 % of cycles and stalls on purpose in some stages |
-| Not checked by a test | Saturation of `ONU_FAILED` and `ONU_MISS`, which count by one and would need 2^32 updates in simulation. It is proved on 3-bit counters (`rg_onu`), and `ONU_CORR` saturates in `make test-rg` |
+| Not checked by a test | Saturation of `ONU_FAILED` and `ONU_MISS`, which count by one and would need 2^32 updates in simulation. It is proved on 3-bit counters (`rg_onu`), and `ONU_CORR` saturates in `make test-rg`. The cut of a packet on the output by a reset (no `out_tlast`, and a record as the first beat after reset), which the specification states, is not checked either |
 | Checker weaknesses | In `make checker-faults` a scheduler fault that issues admissions in back-to-back cycles is not caught: the second command is dropped at the head check, so nothing is seen at the ports, and it is not proved equivalent. The decoder unit test `test_abort_train_unload_queue` does not reach its crowded queue at `ZMAX=16` and runs at 64 only. The scheduler unit testbench's decoder model releases a queued load one cycle after the load before it, and any load as early as 12 cycles after its command, while the decoder's load takes at least six cycles plus one per ingest RAM word from its start (22 for a full codeword at `ZMAX=64`). Its random tests therefore also drive releases that the decoder cannot produce. Aborted loads follow the decoder, which releases them within five cycles of the abort, or three cycles after the load before them if they have not started. Found by reading the decoder's load engine |
 | Hangs are bounded in simulated time only | Every cocotb test of `dv/tests` and of the unit testbenches fails with a message that names the cycle watchdog once its simulated time passes a bound in clock cycles (`CYCLE_LIMITS` in each test file). Each bound is about three times the test's simulated time at seed 1 and CI's sizes, scaled by `ZMAX`/64 and, where a test reads them, by its bursts, codewords, ONUs or noise windows. The bounds at other seeds and at the sizes of `make target1`, `make target2`, `make forced-stops-256`, `make delivery-rate`, `make delineation`, `dc_unit_z256` and `test_shortening_sweep_full` are derived, not measured. The top-level drain also ends its test after 200,000 cycles. The decoder and scheduler unit testbenches' own waits still record an error and go on, so there the test's bound ends the run. A hang in which simulated time stops (a testbench loop that never awaits, or a model that never settles) is not bounded, because `make test` sets no wall-clock limit. The TLM self-check, the model tests, the ingest sweep and `make accuracy` run no simulator and have no bound. With the sink held not ready in a copy of the testbench, `test_abort_causes` failed on the watchdog at 18,000 cycles. Every test of the CI list passes with the bounds at seed 1 (`make test`), the reset tests at seeds 1 to 8 (on the tree before the reorder page memory gained its own read port, where `test_reset_midtraffic` failed at seeds 2 and 3, which now pass), and the unit testbenches at seeds 1 and 6 but for the case listed below. Mutants M01, M12, M13, M14 and M19, which stop the line, end on the watchdog |
 | Forced stops in the random tests | Seventeen tests, among them `test_burst_mix`, `test_short_burst_stress`, `test_stats_random_mix` and the shortening sweep, let every ONU stop below `SC_FLOOR`, and their scoreboard takes a failed codeword below the floor at any time without checking that the ingest level stood at `SC_HIGH_MARK`. The directed tests (`test_high_water`, `test_sched_high_mark`, `test_noisy_onu`, `test_target1_line_rate`) check when a forced stop may happen. Found by reading the testbench |
 | Unit testbenches at `SEED=6` | The unit testbenches of `nh_co`, `nh_dc`, `nh_sc` and `nh_rg` start like the top-level environment, with `rst_n` falling before the first clock edge. `make test-co`, `make test-sc`, `make test-rg` and `make test-dc` pass at `SEED=1`, and all but `make test-dc` at `SEED=6`. There the decoder's `test_abort_train_unload_queue` fails its stimulus check (no stop met a crowded unload queue), as it does with the old start, so the seed decides it and not the reset. `make test-sc` also passes at seeds 2 to 5, 7 and 8. Other seeds of the other unit testbenches were not run |
-| Top-level failures at other seeds | The CI list was run at seeds 2, 3 and 4 on the tree before the checkers' arming flag moved to a clock edge, and two tests fail at seeds 3 and 4. `test_abort_in_payload` finds a codeword after the held packet of a collision delivered and not aborted (case 0, codeword 2 of ONU 60). `test_reject_short_codeword` finds a codeword of the last accepted burst recorded as failed after 2 iterations, which the model decodes in 3 (ONU 62, codeword 1). Both fail in the same way at seed 3 on the tree before the current scheduler and reset release, and again at seed 3 on this tree. Their causes have not been found (`make test TESTS=test_abort_in_payload SEED=3`) |
+| Top-level failures at other seeds | The CI list was run at seeds 2, 3 and 4 on the tree before the checkers' arming flag moved to a clock edge, and two tests fail at seeds 3 and 4. `test_abort_in_payload` finds a codeword after the held packet of a collision delivered and not aborted (case 0, codeword 2 of ONU 60). `test_reject_short_codeword` finds a codeword of the last accepted burst recorded as failed after 2 iterations, which the model decodes in 3 (ONU 62, codeword 1). Both fail in the same way at seed 3 on the tree before the current scheduler and reset release, and again at seed 3 on this tree. Their causes have not been found (`make test TESTS=test_abort_in_payload SEED=3`). A reading of the specification found that its table of meeting requests (an abort while a packet of the burst is on the output, after which the aborted records follow) and its Aborts section (any split of the burst into normal and aborted records) disagree about a record taken before the abort took effect. Whether the failure of `test_abort_in_payload` comes from that has not been checked |
 | Formal proofs are bounded in reorder, the decoder, the scheduler and the code table | Reorder is bounded to 18 cycles (about two codewords per burst), decoder control to 30, the scheduler to 24 and the code table to 30. `pdr` and k-induction did not close the last three. The decoder's push budget is bounded to 56 cycles on 4-row codes (`dc_progress`), which reaches the whole budget (45 counted cycles) only of codewords loaded in the first few cycles that run one iteration; at 50 cycles it reached none and missed its planted fault. The budget also leaves out the cycles in which a slot waits for load or unload, whose own progress is not proved. On an announced last iteration (reached at about 40 cycles) the proofs check only the push budget and the count of held codewords, and load writes apart from old rows, one push per load and a load only after the push are checked there in simulation only. Some assumptions of the proof environments are not checked by an assertion (listed in `doc/formal.rst`). `ro_flow` passed its 600-second limit once under load and passed alone. Not proved: the ingest cut and write path, the correlator, the column slices, the check-node groups, load and unload |
 | Coverage limits | The report excludes, each with its reason in `dv/coverage_check/exclusions.csv`, four state-register defaults, and the paths of a non-last codeword shorter than one word (acceptance refuses it). Toggle and expression coverage are not collected, and code that elaborates only at other `ZMAX` values is not measured. |
