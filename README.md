@@ -220,25 +220,21 @@ copies of one 16-lane group (`nh_co_group`, 9,005 cells before placement in
 `make syn-unit-nh_co_group-64`), and the group runs in its place. Only the
 modules below have been through the whole flow with these constraints. Each
 has 0 router DRC violations, 0 unrouted nets and no port without drive or
-load. All ran on this tree, except the reorder abort, age and feed modules,
-which ran on the tree before the reorder page memory gained its read port.
-Their sources were the same, and the flow then lacked only the Liberty and
-LEF files of the new macro. The runs took two threads, and four for the
-reorder page memory and output. The flow's macro placer places the page
-memory's 8 macros.
+load. All ran on this tree, on two threads, and on four for the reorder
+modules. The flow's macro placer places the page memory's 8 macros.
 
 | Module | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery WC / BC (ps) | Removal WC / BC (ps) | Run time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `nh_dc_col` | 33,951 | 4,538.8 | +66.8 / +460.7 | +36.7 / +1.8 | +1,499.2 / +1,642.5 | +80.7 / +22.6 | 68 min, 10.8 GB |
+| `nh_dc_col` | 33,951 | 4,538.8 | +66.8 / +460.7 | +36.7 / +1.8 | +1,499.2 / +1,642.5 | +80.7 / +22.6 | 79 min, 10.3 GB |
 | `nh_dc_ctl` | 21,882 | 3,146.9 | +53.6 / +440.4 | +39.3 / +10.6 | +1,219.8 / +1,489.0 | +80.4 / +33.3 | 36 min, 6.7 GB |
 | `nh_dc_cnode` | 10,675 | 1,053.9 | +159.5 / +484.4 | +81.8 / +25.3 | no reset | no reset | 16 min, 3.7 GB |
 | `nh_sc` | 4,138 | 459.3 | +67.5 / +557.4 | +36.3 / +7.4 | +1,346.7 / +1,554.4 | +83.9 / +35.5 | 8 min, 2.8 GB |
 | `nh_gs_line` | 280 | 30.6 | +363.9 / +597.2 | +28.9 / +7.7 | +1,607.9 / +1,690.2 | +79.8 / +30.5 | 2 min, 1.0 GB |
 | `nh_ro_pages` | 13,004 | 4,046.1 | +576.5 / +1,214.2 | +53.5 / +6.7 | +1,201.7 / +1,476.6 | +80.0 / +32.6 | 17 min, 6.1 GB |
 | `nh_ro_out` | 7,132 | 990.6 | +583.6 / +692.2 | +36.3 / +5.8 | +1,476.3 / +1,621.8 | +83.8 / +28.1 | 8 min, 3.3 GB |
-| `nh_ro_abort` | 17,196 | 2,305.9 | +698.3 / +1,270.3 | +43.5 / +6.4 | +1,229.2 / +1,513.8 | +66.9 / +26.1 | 34 min, 5.4 GB |
-| `nh_ro_age` | 7,037 | 977.4 | +178.8 / +494.2 | +72.9 / +6.9 | +1,013.2 / +1,386.8 | +72.9 / +29.1 | 23 min, 3.1 GB |
-| `nh_ro_feed` | 4,016 | 526.4 | +370.1 / +592.9 | +30.7 / +6.7 | +1,438.1 / +1,608.1 | +74.5 / +29.3 | 6 min, 1.9 GB |
+| `nh_ro_abort` | 17,196 | 2,305.9 | +698.3 / +1,270.3 | +43.5 / +6.4 | +1,229.2 / +1,513.8 | +66.9 / +26.1 | 18 min, 5.9 GB |
+| `nh_ro_age` | 7,037 | 977.4 | +178.8 / +494.2 | +72.9 / +6.9 | +1,013.2 / +1,386.8 | +72.9 / +29.1 | 14 min, 3.7 GB |
+| `nh_ro_feed` | 4,016 | 526.4 | +370.1 / +592.9 | +30.7 / +6.7 | +1,438.1 / +1,608.1 | +74.5 / +29.3 | 5 min, 2.5 GB |
 
 The reset of each unit comes from its own release register in `nh_top`,
 which the two-flop synchronizer feeds as data. `make syn-reset` synthesizes
